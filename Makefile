@@ -1,0 +1,110 @@
+# Checks of the Knighton-LLC repository; `make ci` runs what CI runs.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+PYTHON ?= python3
+BUILD ?= $(CURDIR)/build
+export TMPDIR ?= /tmp
+
+# Builds checked by lint and elab. A build NAME reads the file lists in
+# NAME_FILES, adds NAME_LINT_FILES for lint only, and elaborates NAME_TOP; an
+# empty top checks every module that nothing instantiates. Every listed file
+# must exist.
+SHIPPED_BUILDS :=
+UNIT_BUILDS := common common_asap7 dist tagpipe mshr_mem ingress_data maint csr
+
+kn_top_FILES := rtl/kn_top.f
+kn_top_LINT_FILES := rtl/kn_checkers.f
+kn_top_TOP := kn_top
+kn_top_asap7_FILES := rtl/kn_top_asap7.f rtl/common_asap7_sim.f
+kn_top_asap7_TOP := kn_top
+
+common_FILES := rtl/common.f
+common_LINT_FILES := rtl/common_checkers.f
+common_TOP :=
+common_asap7_FILES := rtl/common_asap7.f rtl/common_asap7_sim.f
+common_asap7_TOP :=
+
+# Unit builds read the primitives first
+dist_FILES := rtl/common.f rtl/dist.f
+dist_LINT_FILES := rtl/common_checkers.f rtl/dist_checkers.f
+dist_TOP := kn_dist
+tagpipe_FILES := rtl/common.f rtl/tagpipe.f
+tagpipe_LINT_FILES := rtl/common_checkers.f rtl/tagpipe_checkers.f
+tagpipe_TOP := kn_tagpipe
+mshr_mem_FILES := rtl/common.f rtl/mshr_mem.f
+mshr_mem_LINT_FILES := rtl/common_checkers.f rtl/mshr_mem_chk.f
+mshr_mem_TOP :=
+ingress_data_FILES := rtl/common.f rtl/ingress_data.f
+ingress_data_LINT_FILES := rtl/common_checkers.f rtl/ingress_data_checkers.f
+ingress_data_TOP :=
+maint_FILES := rtl/common.f rtl/maint.f
+maint_LINT_FILES := rtl/common_checkers.f rtl/maint_checkers.f
+maint_TOP := kn_maint
+csr_FILES := rtl/common.f rtl/csr.f
+csr_LINT_FILES := rtl/common_checkers.f rtl/csr_checkers.f
+csr_TOP := kn_csr
+
+BUILDS := $(SHIPPED_BUILDS) $(UNIT_BUILDS)
+RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
+
+.PHONY: ci lint lint-format lint-verible test elab model mutants mutants-ci format check-builds
+
+ci: lint test elab mutants-ci
+
+# Every file list of a build and every file in it must be there
+check-builds:
+	@if [ -z "$(SHIPPED_BUILDS)" ] && [ -f rtl/kn_top.f ]; then \
+	  echo "rtl/kn_top.f exists: add kn_top and kn_top_asap7 to SHIPPED_BUILDS"; exit 1; fi
+	@for build in $(BUILDS); do \
+	  echo "build $$build"; \
+	done
+	@for list in $(foreach b,$(BUILDS),$($(b)_FILES) $($(b)_LINT_FILES)); do \
+	  [ -f "$$list" ] || { echo "missing file list $$list"; exit 1; }; \
+	  for source in $$(sed -e 's://.*$$::' -e '/^[[:space:]]*[+-]/d' "$$list"); do \
+	    [ -f "$$source" ] || { echo "$$list: missing $$source"; exit 1; }; \
+	  done; \
+	done
+
+lint: check-builds lint-format lint-verible $(addprefix lint-,$(BUILDS))
+
+lint-%: check-builds
+	verilator --lint-only -Wall --assert rtl/lint_waivers.vlt \
+	  $(addprefix -f ,$($*_FILES) $($*_LINT_FILES)) $(if $($*_TOP),--top-module $($*_TOP))
+	slang -q -Werror --error-limit=0 \
+	  $(addprefix -f ,$($*_FILES) $($*_LINT_FILES)) $(if $($*_TOP),--top $($*_TOP))
+
+lint-format:
+	@[ -n "$(RTL_SOURCES)" ] || { echo "no RTL under rtl/"; exit 1; }
+	verible-verilog-format --flagfile=.verible-format --verify --inplace $(RTL_SOURCES)
+
+lint-verible:
+	@[ -n "$(RTL_SOURCES)" ] || { echo "no RTL under rtl/"; exit 1; }
+	verible-verilog-lint --rules_config=.verible-lint.rules $(RTL_SOURCES)
+
+format:
+	verible-verilog-format --flagfile=.verible-format --inplace $(RTL_SOURCES)
+
+test:
+	mkdir -p $(BUILD)
+	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX \
+	  --junitxml=$(BUILD)/test_results.xml dv
+
+elab: check-builds $(addprefix elab-,$(BUILDS))
+
+elab-%: check-builds
+	mkdir -p $(BUILD)/elab/$*
+	KN_ELAB_FILES="$($*_FILES)" KN_ELAB_TOP="$($*_TOP)" KN_ELAB_DIR=$(BUILD)/elab/$* \
+	  yosys -q -l $(BUILD)/elab/$*/yosys.log -c scripts/elab.tcl
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+model:
+	$(MAKE) -C model
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+mutants-ci:
+	$(PYTHON) scripts/mutants.py ci

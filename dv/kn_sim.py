@@ -1,0 +1,130 @@
+"""Common Verilator build and run step for the cocotb tests."""
+
+import inspect
+import os
+from pathlib import Path
+
+from cocotb_tools.check_results import get_results
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[1]
+BUILD = Path(os.environ.get("KN_BUILD", ROOT / "build"))
+
+# A copy of rtl/ to build from instead of the repository's own (mutant runs)
+RTL_ROOT = Path(os.environ["KN_RTL_ROOT"]) if os.environ.get("KN_RTL_ROOT") else ROOT / "rtl"
+
+# Files every simulation build reads first
+COMMON = [
+    "rtl/common/kn_pkg.sv",
+]
+
+VERILATOR_ARGS = [
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-DECLFILENAME",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+    "--timescale",
+    "1ns/1ps",
+]
+
+
+class BuildError(RuntimeError):
+    """The model did not build; a mutant run tells this apart from a test failure."""
+
+
+def source_path(name):
+    """Absolute path of a source given relative to the repository root.
+
+    Paths under rtl/ resolve against KN_RTL_ROOT when it is set.
+    """
+    if os.path.isabs(name):
+        return str(name)
+    parts = Path(name).parts
+    if parts and parts[0] == "rtl":
+        return str(RTL_ROOT.joinpath(*parts[1:]))
+    return str(ROOT / name)
+
+
+def read_filelist(name):
+    """Source files of an rtl/*.f list, relative paths made absolute."""
+    files = []
+    for line in Path(source_path(name)).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+") or line.startswith("-"):
+            continue
+        files.append(source_path(line))
+    return files
+
+
+def _build(runner, srcs, toplevel, parameters, defines, extra_args, build_dir):
+    runner.build(
+        sources=srcs,
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        defines=defines or {},
+        includes=[str(RTL_ROOT / "common")],
+        build_args=VERILATOR_ARGS + list(extra_args),
+        build_dir=build_dir,
+        always=False,
+    )
+
+
+def run(
+    toplevel,
+    sources,
+    test_module,
+    name=None,
+    parameters=None,
+    testcase=None,
+    seed=1,
+    extra_args=(),
+    extra_env=None,
+    defines=None,
+):
+    """Build one toplevel with Verilator and run one cocotb test module.
+
+    Sources are paths relative to the repository root or absolute.  The
+    build folder is build/<name>, so tests with other parameters do not
+    share a model.  A failing cocotb test raises through the runner's
+    results check.
+    """
+    name = name or toplevel
+    if isinstance(testcase, (list, tuple)):
+        testcase = list(testcase)
+    build_dir = BUILD / name
+    srcs = [source_path(s) for s in sources]
+    missing = [s for s in srcs if not os.path.isfile(s)]
+    assert not missing, f"missing sources: {missing}"
+    runner = get_runner("verilator")
+    try:
+        _build(runner, srcs, toplevel, parameters, defines, extra_args, build_dir)
+    except (Exception, SystemExit) as error:
+        raise BuildError(f"{toplevel}: {error}") from error
+    # The cocotb module is found beside the calling test file or under dv/
+    caller_dir = str(Path(inspect.stack()[1].filename).resolve().parent)
+    extra_env = dict(extra_env or {})
+    python_path = [caller_dir, str(ROOT / "dv")]
+    python_path += [p for p in (extra_env.pop("PYTHONPATH", ""), os.environ.get("PYTHONPATH", "")) if p]
+    env = {"PYTHONPATH": os.pathsep.join(python_path)}
+    env.update(extra_env)
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        testcase=testcase,
+        seed=seed,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        # Random initial state, reproducible from the test seed
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+        results_xml=str(build_dir / f"results_{test_module}.xml"),
+    )
+    num_tests, num_failed = get_results(results)
+    assert num_tests > 0, f"{test_module}: no cocotb test ran"
+    assert num_failed == 0, f"{test_module}: {num_failed} of {num_tests} cocotb tests failed"
+    return results

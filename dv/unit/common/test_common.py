@@ -1,0 +1,100 @@
+"""Unit tests of the shared primitives."""
+
+import pytest
+
+import kn_sim
+
+COMMON = kn_sim.read_filelist("rtl/common.f")
+ASAP7 = kn_sim.read_filelist("rtl/common_asap7.f") + kn_sim.read_filelist("rtl/common_asap7_sim.f")
+CHECKERS = kn_sim.read_filelist("rtl/common_checkers.f")
+
+
+@pytest.mark.parametrize("data_w", [64, 40, 47])
+def test_secded(data_w):
+    kn_sim.run(
+        "kn_secded_tb",
+        COMMON + ["dv/unit/common/kn_secded_tb.sv"],
+        "cocotb_secded",
+        name=f"secded_{data_w}",
+        parameters={"DATA_W": data_w},
+        extra_env={"KN_DATA_W": str(data_w)},
+    )
+
+
+@pytest.mark.parametrize("width,depth,fall_through", [(16, 4, 0), (8, 5, 1), (8, 1, 0), (4, 1, 1)])
+def test_fifo(width, depth, fall_through):
+    kn_sim.run(
+        "kn_fifo",
+        COMMON + CHECKERS,
+        "cocotb_fifo",
+        name=f"fifo_{width}x{depth}_{fall_through}",
+        parameters={"WIDTH": width, "DEPTH": depth, "FALL_THROUGH": fall_through},
+        extra_env={"KN_WIDTH": str(width), "KN_DEPTH": str(depth), "KN_FALL_THROUGH": str(fall_through)},
+    )
+
+
+@pytest.mark.parametrize("n", [5, 1])
+def test_rr_arb(n):
+    kn_sim.run(
+        "kn_rr_arb",
+        COMMON + CHECKERS,
+        "cocotb_rr_arb",
+        name=f"rr_arb_{n}",
+        parameters={"N": n},
+        extra_env={"KN_N": str(n)},
+    )
+
+
+@pytest.mark.parametrize("depth", [4, 1, 7])
+def test_credit_cnt(depth):
+    kn_sim.run(
+        "kn_credit_cnt",
+        COMMON + CHECKERS,
+        "cocotb_credit_cnt",
+        name=f"credit_cnt_{depth}",
+        parameters={"DEPTH": depth},
+        extra_env={"KN_DEPTH": str(depth)},
+    )
+
+
+# Behavioral models, then the ASAP7 wrappers on macros and on flops
+RAM_CASES = [
+    ("behavioral", "1rw", 64, 32),
+    ("behavioral", "1r1w", 100, 40),
+    ("asap7", "1rw", 2048, 70),
+    ("asap7", "1rw", 300, 40),
+    ("asap7", "1rw", 64, 48),
+    ("asap7", "1r1w", 256, 47),
+    ("asap7", "1r1w", 100, 130),
+    ("asap7", "1r1w", 32, 64),
+    ("asap7", "1rw", 600, 80),
+    ("asap7", "1r1w", 300, 100),
+]
+
+
+@pytest.mark.parametrize("build,kind,depth,width", RAM_CASES)
+def test_ram(build, kind, depth, width):
+    kn_sim.run(
+        f"kn_ram_{kind}",
+        COMMON if build == "behavioral" else ASAP7,
+        "cocotb_ram",
+        name=f"ram_{build}_{kind}_{depth}x{width}",
+        parameters={"DEPTH": depth, "WIDTH": width},
+        extra_env={"KN_KIND": kind, "KN_DEPTH": str(depth), "KN_WIDTH": str(width)},
+    )
+
+
+@pytest.mark.parametrize("stages", [2, 3])
+def test_reset_sync(stages):
+    kn_sim.run(
+        "kn_reset_sync",
+        COMMON,
+        "cocotb_reset_sync",
+        name=f"reset_sync_{stages}",
+        parameters={"STAGES": stages},
+        extra_env={"KN_STAGES": str(stages)},
+    )
+
+
+def test_clk_gate():
+    kn_sim.run("kn_clk_gate", COMMON, "cocotb_clk_gate", name="clk_gate")

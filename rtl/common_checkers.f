@@ -1,0 +1,6 @@
+// Bound checkers of the shared primitives
+rtl/checkers/kn_valid_ready_chk.sv
+rtl/checkers/kn_fifo_chk.sv
+rtl/checkers/kn_credit_chk.sv
+rtl/checkers/kn_rr_arb_chk.sv
+rtl/checkers/kn_common_binds.sv
