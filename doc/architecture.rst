@@ -1,0 +1,283 @@
+===============================
+Knighton-LLC microarchitecture
+===============================
+
+Knighton-LLC is built from one distribution unit and sixteen identical slices. The slice hash sends every line address to exactly one slice, and that slice holds all the state of the line: the tag, the data, the pending miss and the outstanding memory writes. So two requests to one line can only meet inside one slice, where the tag pipeline puts them in order, and the distribution unit only has to put responses back into AXI ID order when one burst or one ID touches several slices. The behaviour at the ports and registers is specified in *Knighton-LLC interface*, and this document describes how the design produces it.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Top level
+=========
+
+``kn_top`` contains ``kn_dist``, ``kn_csr`` and ``NUM_SLICES`` instances of ``kn_slice``. Inside a slice sit ``kn_ingress``, ``kn_tagpipe``, ``kn_mshr``, ``kn_repl``, ``kn_data``, ``kn_mem``, ``kn_stash``, ``kn_atomic`` and ``kn_maint``. Slice s owns memory port s.
+
+::
+
+   request ports                                           memory ports
+
+                   +---------+  request net 10x16   +-------------+
+   AXI4 port 0 --->|         |=====================>| kn_slice 0  |---> AXI4 memory 0
+       ...         | kn_dist |                      |     ...     |
+   AXI4 port 9 --->|         |<=====================| kn_slice 15 |---> AXI4 memory 15
+                   +---------+  response net 16x10  +-------------+
+                                                           ^
+   APB4 ---------> kn_csr ---- configuration, status and event buses
+
+   inside kn_slice:
+
+   port FIFOs --> kn_ingress --> kn_tagpipe T1..T5 --> kn_data, 4 banks --> response FIFO
+                    ^   ^             |        |
+                    |   |          kn_mshr   kn_repl, kn_stash, kn_atomic
+           replay queue |             |
+                     kn_maint      kn_mem <--> AXI4 memory port
+
+There is one clock, ``clk_i``, with a 2.35 ns period (425 MHz). The reset ``rst_ni`` is asynchronous on assertion and passes through ``kn_reset_sync`` so that it is released synchronously. The APB port is on the same clock and reset.
+
+The line address PA[47:6] is split three ways. The slice index is an XOR fold of the whole line address into log2(``NUM_SLICES``) bits, the set index is the low log2(``NUM_SETS``) bits, and the tag is everything above the set index. Because the tag keeps the bits that also feed the hash, a slice never needs to store or recompute its own index.
+
+Distribution
+============
+
+``kn_dist`` holds one front end per request port and the two networks. A front end accepts at most one AR and one AW per cycle. It checks the burst shape and answers the illegal ones itself (FIXED, more than four beats, AxSIZE above 6, a WRAP of three beats or unaligned, and malformed atomics), so no slice ever sees them. A served burst is cut into line requests, one for each run of beats in one line, and each line request is hashed to its slice and sent as one flit.
+
+Each front end has a 128-slot read reorder buffer (ROB) and a 64-entry write-response tracker. A read burst reserves one ROB slot per line request when its AR is accepted, and a write burst reserves one tracker entry when its AW is accepted, so the handshake is simply held off when no space is left. W beats are taken only for a write whose AW has been accepted, which keeps the write data path in AW order.
+
+Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Its beats then go out back to back, built from the slot of the line that holds each beat, and no other burst starts until its last beat has left. With no backlog, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path. A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement.
+
+Networks and credits
+====================
+
+Both networks are crossbars with credit flow control and one register stage each way. A source keeps a credit counter (``kn_credit_cnt``) for each destination buffer it can reach and sends a flit only when it holds a credit, and the destination returns the credit when it pops the entry. Every header and response buffer is at least as deep as the credit round trip, so one source can stream into one destination at a flit per cycle. Each destination serves its per-source buffers with a round-robin arbiter (``kn_rr_arb``).
+
+The request network carries headers on one lane and write data on another. The header buffers at a slice are its ingress queues, a read FIFO and a write FIFO for each source port. The data of a write, atomic or stash (512 bits and 64 strobes) goes into a two-line data buffer for that port at the slice. When ingress picks the request, its line is copied into the slice's 32-line write-data buffer (WDB) and the data credit goes back. Two lines per port are less than a credit round trip, so one port can only write one slice at half a line per cycle, but several ports together still give the slice one write per cycle. Because only the pick writes it, the WDB has a single writer and can be a RAM.
+
+The response network has a data lane, which carries read lines with their ROB slot and RRESP, and an acknowledge lane, which carries write acknowledgements with their tracker index, BRESP and the 64-bit atomic result. A front end reserved the ROB slot or tracker entry before sending the request, so it can always drain its response buffers, and R or B backpressure never reaches a slice. A slice may still have to wait while other slices are answering the same port, so each slice has a response FIFO of four lines and four acknowledgements, bypassed when empty.
+
+The response FIFO is reserved in T4, but only by operations that are answered without waiting for a fill (hits, acknowledgements of writes, and answers of no-allocate misses served from the array). The fill merge takes an entry at the moment it produces each response, and it waits when the FIFO is full. While it waits, T4 reserves nothing, so hits replay and the merge gets the next free entry. Reserving for fills in T4 would tie up the four entries for a whole memory round trip.
+
+Slice pipeline
+==============
+
+Ingress
+-------
+
+``kn_ingress`` picks at most one operation per cycle for the tag pipeline. Requests come from three queues, each a round-robin over port FIFOs. The read queue holds every port's read FIFO, the write queue holds the core ports' write FIFOs, and the stash queue holds the I/O ports' write FIFOs. The stash queue carries the I/O ports' ordinary writes too, so that the writes of one port stay in AW order. Internal operations have priority, in this order: ready replays, invalidations after a fill error, an empty slot asked for by a starving fill (see Fills), then maintenance, scrub, power and ECC-correction operations. The last group is limited to INTERNAL_SHARE slots in each aligned window of 16 cycles while any request waits. An empty queue costs no cycle, so a request that arrives is picked in the next cycle.
+
+Ingress also holds the token buckets of the partition regulators. A request whose partition has no positive balance is not picked, and because a port FIFO keeps its order, the requests behind it in that FIFO wait too. The bucket is charged when a miss commits in T4, so a throttled partition never holds MSHRs while it waits for tokens.
+
+Each operation gets an age, a sequence number, when it is first picked, and it keeps that age through every replay until it commits.
+
+Tag pipeline
+------------
+
+``kn_tagpipe`` has five stages and takes one operation per cycle.
+
+.. list-table:: Tag pipeline stages
+   :header-rows: 1
+   :widths: 10 90
+
+   * - stage
+     - work
+   * - T1
+     - read the 16 tag way RAMs, the RRIP RAM and the partition table entry, and check and correct every way's tag with SECDED
+   * - T2
+     - forward older tag and RRIP writes to the same set, compare tags, look up the MSHR (line and set), write-back and write-tracking tables, RMW row locks, replay queue and exclusive monitors, compare occupancy with the quotas
+   * - T3
+     - decide hit, miss, no-allocate or hazard, choose the victim (``kn_repl``), apply the stash policy (``kn_stash``) and the exclusive check (``kn_atomic``)
+   * - T4
+     - commit the tag and RRIP writes, occupancy, MSHR allocation or secondary append, write-back and write-tracking entries, monitor clears, response FIFO reservation, token charge and write acknowledgements
+   * - T5
+     - issue to the data bank (hit access, victim read, read-modify-write) and to the memory read path
+
+Each of the sixteen tag way RAMs is a 1R1W RAM holding one way of every set, with the tag, valid, dirty, stash bit and partition under one SECDED code. An operation writes only the ways it changes, so no write mask is needed, and reads never wait for writes. The RRIP state (two bits per way) is one 1R1W RAM without ECC, because a flipped bit only changes which line is replaced.
+
+T3 must see the effect of every older operation. The tables looked up in T2 do not yet hold the updates of the operations in T4 and T5, so T3 corrects each lookup by comparing line and set against those two stages. This applies to the MSHR, write-back and write-tracking tables, the RMW locks, the replay queue and the exclusive monitors. For example, an exclusive write in T3 fails if the operation in T4 writes its line. The quota compare uses the registered occupancy counters in T2 and counts the same-partition allocations in T3 and T4 as already made, and the counters are written in T4. This keeps the compare, the victim choice and the counter update out of one cycle.
+
+Replay
+------
+
+The pipeline never stalls for a hazard. The operation is replayed instead. It leaves T4 without committing anything, enters an 8-entry replay queue together with the event it waits for, and is picked again once that event has happened. These rules keep the order of operations on each line through replays.
+
+1. When an operation is replayed, every younger operation to the same line in the pipe is replayed too, in order.
+2. An operation whose line matches an older replay-queue entry is replayed behind it. Only entries with a smaller age count, so an old operation is never held behind a younger one.
+3. Ingress picks a new operation only while the replay queue has a free entry for every pipeline stage.
+4. A resource freed while replayed operations wait for it (an MSHR, a secondary slot, a write-back entry) is held for the oldest of them, so a replay cannot starve.
+5. Every event that a replay waits for is produced outside the tag pipeline, so a replay cannot deadlock.
+
+A queue entry is ready only when its event has happened and no older entry for its line is still queued. An operation that is replayed a second time goes back into the queue with its original age and so stays ahead of the younger operations to its line. Without ages, a second replay put the older operation at the tail behind a younger one that could then commit first.
+
+The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a set whose ways are all pending, and a line with a tracked memory write that it must wait for. A miss waiting for a free MSHR is woken when a fill is accepted from memory, not when the entry retires, so it arrives in T4 just as the entry frees.
+
+The invalidation that an MSHR sends after a fill error carries the MSHR index. It is exempt from rules 1 to 3 and from the pending check on its own line, because the operations replayed on that line are waiting for the very MSHR that waits for it.
+
+Misses, fills and evictions
+===========================
+
+A miss that allocates chooses its victim in T3 and writes the new tag in T4, already marked clean or dirty as the operation will leave it. Its MSHR keeps the line pending until the fill has been written to the data bank. Every later operation on a pending line becomes a secondary of the MSHR (at most 8, kept in arrival order). Victim choice leaves out ways holding a pending line, which T2 finds with a set match on the MSHR table. A dirty victim gets a write-back entry and its data is read from the bank in T5, and the fill is written to that way only after that read.
+
+``kn_mshr`` has 64 entries with a line CAM, and the entry index is the memory ARID. A secondary is appended in T4 against the entry state of that same cycle, and the fill merge accepts an append from that cycle before it closes the list, so no secondary can be added after the walk. When the fill arrives, the merge in ``kn_data`` walks the secondaries in order, one per cycle. A write merges its bytes from the WDB, a read is answered with the line as merged so far, and an atomic runs the ALU. The merged line is written to the bank with fresh ECC, and the entry retires only after that write, so a younger hit can never read the bank before the fill.
+
+A write waiting in an MSHR keeps its WDB line until the merge, so at most 32 of the 64 misses can be fetch-merge writes. Reads and full-line writes do not have this limit. A full-line write or stash that allocates takes no MSHR and reads no memory. A no-allocate miss still takes an MSHR, answers its readers, writes the merged bytes to memory, and retires without installing the line.
+
+Writes are acknowledged at one of three points. A write that allocates with a fetch, or that joins an MSHR, is acknowledged by the fill merge with the fill's response, like an atomic. A partial write hit is acknowledged after its read-modify-write has checked the ECC, with the response that check gives, from the acknowledgement entry reserved in T4. Full-line write hits and write-arounds are acknowledged in T4. Acknowledging a fetching write in T4 would let the tracker entry be reused before a failing fill sent a second acknowledgement, and acknowledging a partial hit in T4 would report OKAY for a write that finds an uncorrectable granule.
+
+If a fill returns SLVERR or DECERR, every requester of the entry gets that response, the merged writes are dropped, and the MSHR sends an invalidation of the way before it retires. The tag of a pending way belongs to its MSHR, so an uncorrectable error in that tag is repaired from the MSHR's copy instead of invalidating the way and losing writes that were already merged and acknowledged.
+
+Fills
+-----
+
+A fill write takes a bank cycle that no tag-pipeline operation uses. Under a steady stream of hits to one bank there might be no such cycle, so a fill that has waited 16 cycles for its bank asks ingress for one empty pick slot. The empty slot reaches the banks six cycles later and the oldest waiting fill takes it. A fill therefore waits at most about 24 cycles for its bank, and this bound is part of the MSHR retirement bound.
+
+Memory ordering
+===============
+
+``kn_mem`` is the AXI4 master of the slice. It issues one read per MSHR (64 outstanding) and keeps a 32-entry write-back data buffer for evictions and write-arounds and a 64-entry write-tracking table, whose index is the AWID, that holds each write's line address from AW until B. A data entry is freed as soon as its W beat is accepted. AXI orders nothing across IDs, so two rules keep memory consistent.
+
+1. At most one memory transaction per line is outstanding. A write waits for an older write to the same line, and a read waits while a write to its line is tracked.
+2. A miss whose line has write-back entries takes its fill from the youngest of them when that entry holds the whole line with every strobe set, and then reads no memory. Otherwise it waits until every write to the line has its B and then reads memory. An entry matched for forwarding is pinned from the T2 match until the copy is done. Its W may be sent meanwhile, but the entry is not freed or reused before the copy.
+
+A memory read error goes back to the requesters as described above. A memory write error is reported to ``kn_csr`` with the line address. The partition's byte counter is advanced at each AR and AW handshake.
+
+Data array and ECC
+==================
+
+``kn_data`` has four banks selected by set[1:0]. Each is a one-port RAM of 576-bit rows holding eight 64-bit granules and their eight check bytes, and each does one access per cycle. Operations from the tag pipeline execute in issue order within a bank, and fills and scrub reads use the cycles left over. A full-line write is a plain write. A partial write, an atomic and an ECC correction are read-modify-writes, which read the row, correct it, merge the bytes or run the ALU, encode it and write it back. From the read until the write, the row (set and way) is locked, and every access to that row waits in the bank, so a victim read can never fall between the read and the write of an RMW.
+
+Each data granule is a 72-bit SECDED codeword (``kn_secded_enc``, ``kn_secded_dec``). A single-bit error is corrected in the data that is used and then written back by an ECC-correction RMW that ingress injects. The correction rereads the row when it runs, so a write that came in between is kept. A double-bit error returns SLVERR on every beat of the line request and is reported. The granule keeps failing until a write covers all of it. A partial write into it stores the merged bytes with check bits that always decode as uncorrectable (codeword bits 64 and 65 inverted from the correct check bits), so a corrupt granule never gets good ECC by accident. A victim read that finds such a granule writes the line back with that granule's strobes cleared.
+
+Tag entries use the same kind of code over the payload valid, dirty, stash, partition and tag, in that order from bit 0, followed by seven check bits. A correctable tag error is fixed in T1 for the lookup and written back in T4 by the operation that found it. An uncorrectable one makes the operation return SLVERR, invalidates the way and is reported, except in a pending way, which is repaired from its MSHR.
+
+Error events go from each slice to ``kn_csr`` on the event bus. Each slice raises a strobe per counter kind every cycle, so the counters in ``kn_csr`` can add up to ``NUM_SLICES`` events in one cycle and never miss one. The records travel separately and may be dropped when the log is full, which sets the overflow flag.
+
+ECC injection is done at the RAM write ports of the slice named in ECC_INJECT. The mask of bits to flip is XORed into the codeword of the next data-row write (in the chosen granule) or the next tag entry write (in the lowest way written), and the slice tells ``kn_csr`` to clear ARM.
+
+Replacement and partitions
+==========================
+
+The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the first candidate with the highest RRPV, aging only the candidates. Hits set RRPV to 0 and allocations insert at the RRPV of the allocation hint.
+
+Each slice holds a copy of the 64-entry partition table (way mask, capacity quota, stash quota, regulator rate, burst and enable) in a small 1R1W RAM read in T1. Next to it are the per-partition occupancy, stash occupancy, hit, miss and memory-byte counters and the token buckets. ``kn_csr`` broadcasts table writes to every slice and holds PREADY low until every slice has taken the write.
+
+Quota enforcement needs one rule the original plan lacked. A partition at its quota may only replace its own lines, and replacing one with another does not lower its occupancy, so a lowered quota or a moved mask could leave a partition stuck with lines it can never shed. We therefore let a miss of a partition that is above its quota, or at its quota with none of its lines among the candidates but some in other ways of the set, evict one of its own lines in the set (outside the mask first) and then be served without allocation. Occupancy falls by one on each such miss until it reaches the quota.
+
+Stashing
+========
+
+``kn_stash`` applies the stash policy in T3. It compares the partition's stash occupancy with its stash quota in T2, the same way as the capacity quota, and decides whether a stash allocates (a full line without fetch, a partial line with fetch-merge) or goes to memory. The stash bit is kept in the tag entry, set when a stash under quota writes the line and cleared by the first read hit from a core port. A stash to a pending line becomes a secondary like any write.
+
+Atomics and exclusives
+======================
+
+``kn_atomic`` holds the ALU and the exclusive monitors. The ALU does add, swap, compare-and-swap, signed and unsigned minimum and maximum, and, or and xor on 32-bit and 64-bit operands. It sits in the RMW path of ``kn_data`` for hits and in the fill merge for misses, and the old value is returned on the acknowledge lane. The opcode encoding is specified in the interface document.
+
+The 64 monitors of a slice are a small CAM keyed by port and AXI ID holding a line address each. An exclusive read sets the monitor of its pair (replacing the least recently set one when all are in use), and every performed write, atomic or stash clears all monitors on its line in T4. The T4 clear is forwarded into the T3 check, so two exclusive writes to one line on consecutive cycles cannot both succeed.
+
+Maintenance
+===========
+
+``kn_maint`` turns a command into tag-pipeline operations, one way per operation, so maintenance is ordered against traffic like any request. A range of fewer lines than a slice holds is walked by address, each slice taking the lines that hash to it. A larger range, a partition and all lines are walked by set and way. An operation that meets a pending line or a line with a write-back or tracked write replays. The command completes when every slice has walked its share and every write that was tracked when the command started, or that the command caused, has its B. Without the second condition a clean could complete while a dirty line still sat in the write-back buffer behind memory backpressure.
+
+Scrubber
+--------
+
+The scrubber in ``kn_maint`` walks the set and way pointer at the programmed interval, skipping pending and powered-down ways. A step is a tag-pipeline operation that checks the set's tags and then reads the data row of its way. It corrects single-bit errors through an ECC-correction RMW and reports everything it finds.
+
+Way power-down
+--------------
+
+A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. These steps are internal operations and share the pick slots with maintenance and scrub.
+
+Register block
+==============
+
+``kn_csr`` is the APB4 slave. It holds the registers, the partition table master copy, the error counters and the 8-record error log, and it drives ``irq_o``. Three buses connect it to the slices. The configuration bus broadcasts partition table writes and the maintenance, power, scrub, share and injection settings. The status bus carries one monitor read at a time to the selected slice, and PREADY stays low until the answer returns. The event bus carries error events and completion flags from the slices.
+
+Reset and initialization
+========================
+
+Control state is reset asynchronously and nothing relies on initial values. After reset each slice writes every tag entry invalid, one set per cycle in all sixteen way RAMs at once (2,048 cycles at the full size, 256 at the layout size), and writes all 64 entries of its partition table copy with the reset values. The partition table is a RAM with no reset, so without this step a slice would start with undefined masks and quotas. The slice returns no request-network credits until both are done, and ``kn_dist`` holds its ready signals low until every slice reports done, so no port accepts a transfer that the logic behind it cannot take. ``kn_csr`` holds APB accesses over the same interval.
+
+Budgets
+=======
+
+Latency
+-------
+
+An unloaded read hit, counting from the AR handshake in cycle 0, goes as follows.
+
+.. list-table:: Read hit latency
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - cycle
+     - unit
+     - step
+   * - 1
+     - dist
+     - split, hash, reserve ROB slot, register the flit
+   * - 2
+     - ingress
+     - flit lands in the read FIFO
+   * - 3
+     - ingress
+     - pick, present tag RAM address
+   * - 4 to 8
+     - tagpipe
+     - T1 to T5, bank address registered at the end of T5
+   * - 9
+     - data
+     - bank read
+   * - 10
+     - data
+     - ECC correction, register the response flit
+   * - 11
+     - dist
+     - flit lands in the response buffer
+   * - 12
+     - dist
+     - ROB bypass into the R output register, RVALID in cycle 13
+
+This leaves one cycle of margin against the limit, so no stage can be added on this path.
+
+Throughput
+----------
+
+A hit uses one tag-pipeline slot and one bank access, and the four banks also carry fills and victim reads. A miss uses one tag-pipeline slot, because fills do not enter the pipe. To sustain 0.70 misses per cycle with 64 MSHRs, each entry must be allocated again within 64 / 0.70 = 91 cycles of its previous allocation, including the re-entry of the miss waiting for it. With an 80-cycle memory that leaves 11 cycles for the slice, which is why a waiting miss is woken when the fill arrives. With every victim dirty at 0.50 misses per cycle, about 0.50 x 90 = 45 writes wait for their B, within the 64-entry tracking table, while each write-back data entry is held for only a few cycles.
+
+For the 2:1 hit mix, a partial write costs two bank accesses, so the four banks see about (2/3 x 1 + 1/3 x 2) / 4 = 0.33 accesses per bank per cycle at one operation per cycle, leaving room for fills.
+
+RAMs
+----
+
+.. list-table:: RAMs (per slice unless noted)
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - RAM
+     - shape
+     - type
+   * - tag way
+     - 16 x (2,048 x 47), layout 16 x (256 x 50)
+     - 1R1W
+   * - RRIP
+     - 2,048 x 32
+     - 1R1W
+   * - data bank
+     - 4 x (8,192 x 576), layout 4 x (1,024 x 576)
+     - 1RW
+   * - ROB (per port)
+     - 128 x 512
+     - 1R1W
+   * - WDB
+     - 32 x 576
+     - 1R1W, written at pick
+   * - partition table
+     - 64 x 70
+     - 1R1W
+   * - write-back data, MSHR secondaries
+     - chosen by the designers
+     - RAM wrapper where one writer per cycle is enough
+
+Every RAM sits behind ``kn_ram_1rw`` or ``kn_ram_1r1w``. The simulation build uses behavioral models, and the ASAP7 build tiles the platform's fakeram (1RW, no write mask) and fakeregfile (1R1W) macros. The layout build is about 2 x 150,000 cells plus macros, more than one layout run can handle, so ``make pnr`` lays it out unit by unit from one config and SDC with each unit kept under about 40,000 cells. Full-size synthesis keeps the hierarchy so that ``kn_slice`` is synthesized once.
