@@ -1,10 +1,13 @@
 """Common Verilator build and run step for the cocotb tests."""
 
+import fcntl
 import inspect
+import re
 import os
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -13,10 +16,6 @@ BUILD = Path(os.environ.get("KN_BUILD", ROOT / "build"))
 # A copy of rtl/ to build from instead of the repository's own (mutant runs)
 RTL_ROOT = Path(os.environ["KN_RTL_ROOT"]) if os.environ.get("KN_RTL_ROOT") else ROOT / "rtl"
 
-# Files every simulation build reads first
-COMMON = [
-    "rtl/common/kn_pkg.sv",
-]
 
 VERILATOR_ARGS = [
     "--assert",
@@ -61,6 +60,13 @@ def read_filelist(name):
     return files
 
 
+# Verilator's C++ compile uses every core
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
+
+# Shared primitives and their checkers, which every unit build reads first
+COMMON = read_filelist("rtl/common.f") + read_filelist("rtl/common_checkers.f")
+
+
 def _build(runner, srcs, toplevel, parameters, defines, extra_args, build_dir):
     runner.build(
         sources=srcs,
@@ -97,14 +103,24 @@ def run(
     if isinstance(testcase, (list, tuple)):
         testcase = list(testcase)
     build_dir = BUILD / name
-    srcs = [source_path(s) for s in sources]
+    # A file named by two lists is read once, at its first place
+    srcs = list(dict.fromkeys(source_path(s) for s in sources))
     missing = [s for s in srcs if not os.path.isfile(s)]
     assert not missing, f"missing sources: {missing}"
     runner = get_runner("verilator")
-    try:
-        _build(runner, srcs, toplevel, parameters, defines, extra_args, build_dir)
-    except (Exception, SystemExit) as error:
-        raise BuildError(f"{toplevel}: {error}") from error
+    # Tests that share a model build it once; parallel workers wait here
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(build_dir / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        try:
+            _build(runner, srcs, toplevel, parameters, defines, extra_args, build_dir)
+        except (Exception, SystemExit) as error:
+            raise BuildError(f"{toplevel}: {error}") from error
+    # Each run gets its own folder so that parallel runs of one model do not
+    # share result files
+    run_name = re.sub(r"[^A-Za-z0-9_.-]+", "_", f"{test_module}-{testcase or 'all'}-{seed}")
+    test_dir = build_dir / run_name
+    test_dir.mkdir(parents=True, exist_ok=True)
     # The cocotb module is found beside the calling test file or under dv/
     caller_dir = str(Path(inspect.stack()[1].filename).resolve().parent)
     extra_env = dict(extra_env or {})
@@ -118,11 +134,11 @@ def run(
         testcase=testcase,
         seed=seed,
         build_dir=build_dir,
-        test_dir=build_dir,
+        test_dir=test_dir,
         # Random initial state, reproducible from the test seed
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=env,
-        results_xml=str(build_dir / f"results_{test_module}.xml"),
+        results_xml=str(test_dir / "results.xml"),
     )
     num_tests, num_failed = get_results(results)
     assert num_tests > 0, f"{test_module}: no cocotb test ran"

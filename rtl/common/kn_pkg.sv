@@ -346,7 +346,7 @@ package kn_pkg;
   typedef struct packed {
     logic                  scrub_en;
     logic [15:0]           scrub_interval;
-    logic [3:0]            maint_share;
+    logic [4:0]            maint_share;
     logic [KN_WAYS-1:0]    way_power;
   } kn_slice_cfg_t;
 
@@ -389,11 +389,16 @@ package kn_pkg;
     KN_ERR_MEM_WR   = 3'd5
   } kn_err_kind_e;
 
+  // granule names the lowest failing data granule; resp is the response
+  // the request that found the error was given
   typedef struct packed {
     kn_err_kind_e            kind;
     logic [KN_SET_W_MAX-1:0] set;
     logic [KN_WAY_W-1:0]     way;
     logic [KN_LINE_W-1:0]    line;
+    logic [2:0]              granule;
+    logic                    scrub;
+    kn_resp_e                resp;
   } kn_err_t;
 
   // Status bus: one per-slice monitor read at a time

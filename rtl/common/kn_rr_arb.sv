@@ -31,7 +31,7 @@ module kn_rr_arb #(
   assign gnt_o = (masked_req != '0) ? masked_gnt : plain_gnt;
 
   // Requesters above the granted one
-  assign next_mask = ~((gnt_o << 1) - 1'b1);
+  assign next_mask = N'(~(({1'b0, gnt_o} << 1) - 1'b1));
   assign update_en = accept_i && (gnt_o != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
