@@ -1,0 +1,810 @@
+"""Cocotb tests of kn_data with models of the tag pipe, ingress WDB, MSHR,
+memory fill path and response network, checked against the data-array model."""
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from unit.ingress.kn_fields import (DATA_OP, ERR, FILL, INJECT, MSHR_INFO, RSP_ACK, RSP_DATA, SEC,
+                                    WB_DATA, WDATA, DOP_CLEAN, DOP_READ, DOP_RMW, DOP_VICTIM,
+                                    DOP_WRITE_AROUND, DOP_WRITE_FULL, OKAY, EXOKAY, SLVERR,
+                                    OP_ATOMIC, OP_READ, OP_WRITE, ERR_DATA_CE, ERR_DATA_UE)
+import data_model as dm
+
+NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
+RSP_DEPTH = 4
+CREDITS = 4
+STARVE = 16
+FULL = (1 << 64) - 1
+
+
+class DataTb:
+    def __init__(self, dut, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = dm.DataArray()
+        self.cycle = 0
+        # tag pipe
+        self.t4 = []  # ops waiting for their T4 reservation
+        self.t5_next = None
+        self.t5_sched = {}  # cycle -> op (slot model)
+        self.ack_t4 = []
+        self.issue_cycle = {}
+        # ingress write-data buffer
+        self.wdb = {}
+        self.wdb_free_seen = []
+        self.wdb_out = 0
+        # mshr and memory
+        self.mshr = {}  # idx -> (info, [sec])
+        self.walk_idx = None
+        self.fills = []
+        self.merge_done = []
+        self.start_cycles = []
+        self.pop_cycles = []
+        # response network
+        self.hold_ports = set()
+        self.credit_return = {}  # cycle -> (rdata mask, ack mask)
+        self.rdata = []
+        self.acks = []
+        self.wb = []
+        self.errs = []
+        self.fixes = []
+        self.rmw_done = []
+        self.bubbles = []
+        self.inject_done = 0
+        self.merge_wait_cycles = 0
+        self.locked_log = []
+        self.t2_set = 0
+        self.rsp_credit = [CREDITS] * 16
+        self.ack_credit = [CREDITS] * 16
+        self.held_returns = []
+        self.replayed = 0
+        self.t5_log = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+        dut.rst_ni.value = 0
+        for name in ["tagpipe_data_valid_t5_i", "tagpipe_data_op_t5_i", "tagpipe_data_set_t2_i",
+                     "tagpipe_data_rsp_reserve_t4_i", "tagpipe_data_ack_reserve_t4_i", "tagpipe_data_ack_t4_i",
+                     "tagpipe_data_ack_info_t4_i", "ingress_data_wdb_rd_data_i", "ingress_data_fix_ready_i",
+                     "mem_data_fill_valid_i", "mem_data_fill_i", "mshr_data_info_i", "mshr_data_sec_valid_i",
+                     "mshr_data_sec_i", "mshr_data_sec_last_i", "dist_slice_rdata_credit_i",
+                     "dist_slice_ack_credit_i", "maint_data_pwr_down_i", "csr_inject_i", "csr_inject_cfg_i",
+                     "err_data_ready_i"]:
+            getattr(dut, name).value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        cocotb.start_soon(self.loop())
+
+    # -- operations -------------------------------------------------------
+
+    def put_wdb(self, data, strb):
+        idx = next(i for i in range(32) if i not in self.wdb)
+        self.wdb[idx] = (data, strb)
+        return idx
+
+    def op(self, dop, set_, way, **kw):
+        op = dict(dop=dop, set=set_, way=way, **kw)
+        need = None
+        if dop == DOP_READ:
+            need = "rsp"
+        elif dop == DOP_RMW and (kw.get("amo", {}).get("op", 0) or kw.get("ack_late", 0)):
+            need = "ack"
+        self.t4.append((op, need))
+        return op
+
+    def ack_now(self, port, idx, resp=OKAY):
+        self.ack_t4.append(dict(port=port, idx=idx, resp=resp))
+
+    async def idle(self, cycles=1):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk_i)
+
+    async def drain(self, limit=400):
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk_i)
+            if not self.t4 and self.t5_next is None and not self.t5_sched and not self.ack_t4 \
+                    and not self.fills and self.walk_idx is None and not any(self.mshr.values()):
+                break
+        await self.idle(30)
+
+    # -- the cycle loop ----------------------------------------------------
+
+    async def loop(self):
+        dut = self.dut
+        rsp_free = RSP_DEPTH
+        ack_free = RSP_DEPTH
+        # Inputs change at the falling edge, where the registered outputs of
+        # this cycle are settled; combinational outputs are sampled after that
+        while True:
+            await FallingEdge(dut.clk_i)
+            self.cycle += 1
+            c = self.cycle
+            # T5 issue of the op reserved last cycle, or from the slot model
+            t5 = self.t5_next if self.t5_next is not None else self.t5_sched.pop(c, None)
+            self.t5_next = None
+            dut.tagpipe_data_valid_t5_i.value = 1 if t5 else 0
+            dut.tagpipe_data_op_t5_i.value = DATA_OP.pack(t5) if t5 else 0
+            if t5:
+                self.issue_cycle[id(t5)] = c
+            self.t5_log.append((c, t5["dop"] if t5 else None, t5["set"] if t5 else None))
+            # T4: reserve for the next op when the unit shows room
+            rsp_free = int(dut.data_tagpipe_rsp_free_o.value)
+            ack_free = int(dut.data_tagpipe_ack_free_o.value)
+            wait = int(dut.data_tagpipe_merge_wait_o.value)
+            rsp_res = ack_res = 0
+            ack_t4 = None
+            slot_op = self.t5_sched.get(c + 1)
+            if slot_op is not None:
+                # a slot-model read replays when T4 finds no response entry
+                need = {DOP_READ: "rsp", DOP_RMW: "ack"}.get(slot_op["dop"])
+                if need is not None:
+                    if not wait and (rsp_free if need == "rsp" else ack_free) > 0:
+                        rsp_res = int(need == "rsp")
+                        ack_res = int(need == "ack")
+                    else:
+                        del self.t5_sched[c + 1]
+                        self.replayed += 1
+                        if slot_op.get("wdb_idx") is not None and slot_op["dop"] == DOP_RMW:
+                            del self.wdb[slot_op["wdb_idx"]]
+            elif self.ack_t4 and ack_free > 0 and not wait:
+                ack_t4 = self.ack_t4.pop(0)
+                ack_res = 1
+            elif self.t4:
+                op, need = self.t4[0]
+                if need is None or (not wait and (rsp_free if need == "rsp" else ack_free) > 0):
+                    self.t4.pop(0)
+                    self.t5_next = op
+                    rsp_res = int(need == "rsp")
+                    ack_res = int(need == "ack")
+            dut.tagpipe_data_rsp_reserve_t4_i.value = rsp_res
+            dut.tagpipe_data_ack_reserve_t4_i.value = ack_res
+            dut.tagpipe_data_ack_t4_i.value = 1 if ack_t4 else 0
+            dut.tagpipe_data_ack_info_t4_i.value = RSP_ACK.pack(ack_t4) if ack_t4 else 0
+            dut.tagpipe_data_set_t2_i.value = self.t2_set
+            # WDB read data
+            dut.ingress_data_wdb_rd_data_i.value = self.wdb_out
+            # MSHR list of the entry named at the last start
+            if self.walk_idx is not None:
+                info, secs = self.mshr[self.walk_idx]
+                dut.mshr_data_info_i.value = MSHR_INFO.pack(info)
+                dut.mshr_data_sec_valid_i.value = 1 if secs else 0
+                dut.mshr_data_sec_i.value = SEC.pack(secs[0]) if secs else 0
+                dut.mshr_data_sec_last_i.value = 1 if len(secs) == 1 else 0
+            else:
+                dut.mshr_data_sec_valid_i.value = 0
+                dut.mshr_data_sec_last_i.value = 0
+            # fills
+            if self.fills:
+                dut.mem_data_fill_valid_i.value = 1
+                dut.mem_data_fill_i.value = FILL.pack(self.fills[0])
+            else:
+                dut.mem_data_fill_valid_i.value = 0
+            # credits
+            rmask, amask = self.credit_return.pop(c, (0, 0))
+            dut.dist_slice_rdata_credit_i.value = rmask
+            dut.dist_slice_ack_credit_i.value = amask
+            for p in range(16):
+                self.rsp_credit[p] += (rmask >> p) & 1
+                self.ack_credit[p] += (amask >> p) & 1
+            dut.err_data_ready_i.value = 1
+            dut.ingress_data_fix_ready_i.value = 1
+
+            await ReadOnly()
+            # WDB port
+            if int(dut.data_ingress_wdb_rd_o.value):
+                idx = int(dut.data_ingress_wdb_rd_idx_o.value)
+                assert idx in self.wdb, f"WDB line {idx} read but not allocated"
+                data, strb = self.wdb[idx]
+                self.wdb_out = WDATA.pack(data=data, strb=strb)
+            if int(dut.data_ingress_wdb_free_o.value):
+                idx = int(dut.data_ingress_wdb_free_idx_o.value)
+                assert idx in self.wdb, f"WDB line {idx} freed twice"
+                del self.wdb[idx]
+                self.wdb_free_seen.append(idx)
+            # merge walk
+            if int(dut.data_mshr_sec_pop_o.value):
+                self.mshr[self.walk_idx][1].pop(0)
+                self.pop_cycles.append(c)
+            if int(dut.data_mshr_merge_start_o.value):
+                assert int(dut.data_mem_fill_ready_o.value)
+                self.walk_idx = int(dut.data_mshr_merge_idx_o.value)
+                self.start_cycles.append(c)
+            if int(dut.data_mem_fill_ready_o.value):
+                assert self.fills
+                self.fills.pop(0)
+            if int(dut.data_mshr_merge_done_o.value):
+                idx = int(dut.data_mshr_merge_done_idx_o.value)
+                self.merge_done.append((c, idx, int(dut.data_mshr_merge_err_o.value)))
+                assert not self.mshr[idx][1], f"MSHR {idx} done with elements left"
+                del self.mshr[idx]
+                if self.walk_idx == idx:
+                    self.walk_idx = None
+            self.merge_wait_cycles += int(dut.data_tagpipe_merge_wait_o.value)
+            # outputs
+            if int(dut.slice_dist_rdata_valid_o.value):
+                rsp = RSP_DATA.unpack(dut.slice_dist_rdata_o.value)
+                self.rsp_credit[rsp["port"]] -= 1
+                assert self.rsp_credit[rsp["port"]] >= 0, "response sent without a credit"
+                self.rdata.append((c, rsp))
+                self._return(c, rsp["port"], 0)
+            if int(dut.slice_dist_ack_valid_o.value):
+                ack = RSP_ACK.unpack(dut.slice_dist_ack_o.value)
+                self.ack_credit[ack["port"]] -= 1
+                assert self.ack_credit[ack["port"]] >= 0, "acknowledgement sent without a credit"
+                self.acks.append((c, ack))
+                self._return(c, ack["port"], 1)
+            if int(dut.data_mem_wb_valid_o.value):
+                self.wb.append((c, WB_DATA.unpack(dut.data_mem_wb_o.value)))
+            if int(dut.data_err_valid_o.value):
+                self.errs.append((c, ERR.unpack(dut.data_err_o.value)))
+            if int(dut.data_ingress_fix_valid_o.value):
+                self.fixes.append((int(dut.data_ingress_fix_set_o.value), int(dut.data_ingress_fix_way_o.value)))
+            if int(dut.data_tagpipe_rmw_done_o.value):
+                self.rmw_done.append((c, int(dut.data_tagpipe_rmw_done_set_o.value)))
+            if int(dut.data_ingress_bubble_req_o.value):
+                self.bubbles.append(c)
+            if int(dut.data_csr_inject_done_o.value):
+                self.inject_done += 1
+            self.locked_log.append((c, int(dut.data_tagpipe_locked_ways_t2_o.value)))
+
+    def _return(self, c, port, lane):
+        if port in self.hold_ports:
+            self.held_returns.append((port, lane))
+            return
+        r, a = self.credit_return.get(c + 3, (0, 0))
+        if lane == 0:
+            r |= 1 << port
+        else:
+            a |= 1 << port
+        self.credit_return[c + 3] = (r, a)
+
+    def release(self, port):
+        self.hold_ports.discard(port)
+        base = self.cycle + 2
+        for k, (p, lane) in enumerate([x for x in self.held_returns if x[0] == port]):
+            r, a = self.credit_return.get(base + k, (0, 0))
+            if lane == 0:
+                r |= 1 << p
+            else:
+                a |= 1 << p
+            self.credit_return[base + k] = (r, a)
+        self.held_returns = [x for x in self.held_returns if x[0] != port]
+
+    async def inject(self, bit0, bit1=None):
+        dut = self.dut
+        await RisingEdge(dut.clk_i)
+        dut.csr_inject_i.value = 1
+        dut.csr_inject_cfg_i.value = INJECT.pack(tag=0, double_bit=int(bit1 is not None), bit0=bit0,
+                                                 bit1=bit1 or 0)
+        await RisingEdge(dut.clk_i)
+        dut.csr_inject_i.value = 0
+        self.model.inject = [bit0] + ([bit1] if bit1 is not None else [])
+
+    # -- helpers of the tests ---------------------------------------------
+
+    def write_full(self, set_, way, data):
+        self.model.write_full(set_, way, data)
+        idx = self.put_wdb(data, FULL)
+        self.op(DOP_WRITE_FULL, set_, way, wdb_idx=idx)
+
+    def read(self, set_, way, tag, port=1, excl_ok=0):
+        return self.op(DOP_READ, set_, way, port=port, tag=tag, excl_ok=excl_ok)
+
+    def find_rsp(self, port, slot):
+        got = [r for _, r in self.rdata if r["port"] == port and r["slot"] == slot]
+        assert len(got) == 1, f"{len(got)} responses for port {port} slot {slot}"
+        return got[0]
+
+    def find_ack(self, port, idx):
+        got = [a for _, a in self.acks if a["port"] == port and a["idx"] == idx]
+        assert len(got) == 1, f"{len(got)} acknowledgements for port {port} entry {idx}"
+        return got[0]
+
+
+def rows(rng, count):
+    chosen = set()
+    while len(chosen) < count:
+        chosen.add((rng.randrange(NUM_SETS), rng.randrange(16)))
+    return list(chosen)
+
+
+@cocotb.test()
+async def test_hits(dut):
+    """Full-line writes then read hits across banks and ways; the read hit
+    answers three cycles after its T5 issue."""
+    tb = DataTb(dut, 1)
+    await tb.start()
+    where = rows(tb.rng, 24)
+    for s, w in where:
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+    await tb.drain()
+    for k, (s, w) in enumerate(where):
+        tb.read(s, w, tag=k, excl_ok=int(k % 5 == 0))
+    await tb.drain()
+    for k, (s, w) in enumerate(where):
+        rsp = tb.find_rsp(1, k)
+        data, err, _, _ = tb.model.read(s, w)
+        assert rsp["data"] == data, f"row {s}/{w} data"
+        assert rsp["resp"] == (EXOKAY if k % 5 == 0 else OKAY)
+    assert not tb.errs and not tb.fixes
+    # unloaded latency
+    await tb.idle(10)
+    op = tb.read(where[0][0], where[0][1], tag=100)
+    await tb.idle(12)
+    issue = tb.issue_cycle[id(op)]
+    cycle = next(c for c, r in tb.rdata if r["slot"] == 100)
+    assert cycle - issue == 3, f"read hit answered {cycle - issue} cycles after T5"
+    dut._log.info("unloaded read hit: T5 in cycle %d, response flit valid in cycle %d", issue, cycle)
+
+
+@cocotb.test()
+async def test_partial_writes(dut):
+    """Partial write hits merge their bytes and are acknowledged after the
+    ECC check; full-line overwrites follow in order."""
+    tb = DataTb(dut, 2)
+    await tb.start()
+    where = rows(tb.rng, 12)
+    for s, w in where:
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+    for k in range(60):
+        s, w = tb.rng.choice(where)
+        data = tb.rng.getrandbits(512)
+        strb = tb.rng.getrandbits(64) & tb.rng.getrandbits(64)
+        err = tb.model.partial(s, w, data, strb)
+        assert not err
+        idx = tb.put_wdb(data, strb)
+        tb.op(DOP_RMW, s, w, port=2, tag=k, wdb_idx=idx, ack_late=1, excl_ok=int(k % 7 == 0))
+        if k % 9 == 0:
+            tb.read(s, w, tag=k, port=3)
+        await tb.idle(tb.rng.choice([0, 0, 1, 3]))
+        while len(tb.wdb) > 24:
+            await tb.idle(1)
+    await tb.drain()
+    for k in range(60):
+        ack = tb.find_ack(2, k)
+        assert ack["resp"] == (EXOKAY if k % 7 == 0 else OKAY) and ack["amo_data"] == 0
+    for k, (s, w) in enumerate(where):
+        tb.read(s, w, tag=64 + k)
+    await tb.drain()
+    for k, (s, w) in enumerate(where):
+        assert tb.find_rsp(1, 64 + k)["data"] == tb.model.read(s, w)[0], f"row {s}/{w}"
+    assert not tb.wdb, "WDB lines not released"
+    assert len(tb.rmw_done) == 60
+
+
+def amo_cases(rng):
+    edges32 = [0, 1, 0x7FFFFFFF, 0x80000000, 0xFFFFFFFF]
+    edges64 = [0, 1, (1 << 63) - 1, 1 << 63, (1 << 64) - 1]
+    for op in range(1, 11):
+        for dw in (0, 1):
+            for k in range(4):
+                bits = 64 if dw else 32
+                edges = edges64 if dw else edges32
+                old = rng.choice(edges) if k < 2 else rng.getrandbits(bits)
+                operand = rng.choice(edges) if k % 2 else rng.getrandbits(bits)
+                yield op, dw, old, operand, k
+
+
+@cocotb.test()
+async def test_atomics(dut):
+    """Every atomic at 32 and 64 bits on a hit: old value returned, new value
+    stored, CAS with match and mismatch."""
+    tb = DataTb(dut, 3)
+    await tb.start()
+    n = 0
+    for op, dw, old, operand, k in amo_cases(tb.rng):
+        s, w = tb.rng.randrange(NUM_SETS), tb.rng.randrange(16)
+        nbytes = 8 if dw else 4
+        size = 2 * nbytes if op == dm.CAS else nbytes
+        offset = tb.rng.randrange(64 // size) * size
+        line = tb.rng.getrandbits(512)
+        line = (line & ~(((1 << (8 * nbytes)) - 1) << (8 * offset))) | (old << (8 * offset))
+        tb.write_full(s, w, line)
+        wdata = tb.rng.getrandbits(512)
+        if op == dm.CAS:
+            compare = old if k % 2 == 0 else old ^ 1
+            wdata = (wdata & ~(((1 << (8 * nbytes)) - 1) << (8 * offset))) | (compare << (8 * offset))
+        else:
+            wdata = (wdata & ~(((1 << (8 * nbytes)) - 1) << (8 * offset))) | (operand << (8 * offset))
+        err, expect_old = tb.model.atomic(s, w, op, dw, offset, wdata)
+        assert not err and expect_old == old
+        idx = tb.put_wdb(wdata, tb.rng.getrandbits(64))
+        tb.op(DOP_RMW, s, w, port=4, tag=n % 64, wdb_idx=idx, amo=dict(op=op, dw=dw, offset=offset))
+        tb.read(s, w, tag=n % 128, port=5)
+        await tb.drain()
+        ack = tb.find_ack(4, n % 64)
+        assert ack["resp"] == OKAY and ack["amo_data"] == expect_old, f"op {op} dw {dw} old value"
+        rsp = tb.find_rsp(5, n % 128)
+        assert rsp["data"] == tb.model.read(s, w)[0], f"op {op} dw {dw} off {offset}: stored value"
+        tb.acks.clear()
+        tb.rdata.clear()
+        n += 1
+    dut._log.info("%d atomic cases checked", n)
+
+
+@cocotb.test()
+async def test_rmw_lock_victim(dut):
+    """A partial write hit followed at once by a victim read of the same row:
+    the victim copy carries the write (design review 3). The row shows as
+    locked in T2 until the RMW write is done."""
+    tb = DataTb(dut, 4)
+    await tb.start()
+    s, w = 6, 9
+    tb.write_full(s, w, tb.rng.getrandbits(512))
+    await tb.drain()
+    tb.t2_set = s
+    data = tb.rng.getrandbits(512)
+    strb = 0x00FF00000000F00F
+    tb.model.partial(s, w, data, strb)
+    idx = tb.put_wdb(data, strb)
+    rmw = tb.op(DOP_RMW, s, w, port=2, tag=1, wdb_idx=idx, ack_late=1)
+    vic = tb.op(DOP_VICTIM, s, w, wb_idx=7)
+    rd = tb.read(s, w, tag=3)
+    await tb.drain()
+    expect, estrb = tb.model.victim(s, w)
+    (_, wb), = tb.wb
+    assert wb["wb_idx"] == 7 and wb["data"] == expect and wb["strb"] == estrb, "victim copy missed the RMW"
+    assert tb.find_rsp(1, 3)["data"] == expect
+    t5 = tb.issue_cycle[id(rmw)]
+    locked = [c for c, ways in tb.locked_log if (ways >> w) & 1]
+    assert locked and min(locked) <= t5 and max(locked) >= t5 + 3, f"lock seen in {locked}, T5 {t5}"
+    (done_cycle, done_set), = tb.rmw_done
+    assert done_set == s and max(locked) <= done_cycle
+    assert tb.issue_cycle[id(vic)] == t5 + 1
+    assert tb.find_ack(2, 1)["resp"] == OKAY
+    assert rd
+
+
+@cocotb.test()
+async def test_ecc(dut):
+    """Injected single errors in data and check bits are corrected and
+    reported with a correction request; double errors give SLVERR and an
+    event; a partial write into a double-error granule stores its bytes and
+    answers SLVERR; a victim read clears that granule's strobes; a covering
+    write heals it."""
+    tb = DataTb(dut, 5)
+    await tb.start()
+    tag = 0
+    for g in range(8):
+        for bit in (g * 64 + tb.rng.randrange(64), 512 + 8 * g + tb.rng.randrange(8)):
+            s, w = tb.rng.randrange(NUM_SETS), tb.rng.randrange(16)
+            await tb.inject(bit)
+            tb.write_full(s, w, tb.rng.getrandbits(512))
+            await tb.drain()
+            tb.errs.clear()
+            tb.fixes.clear()
+            tb.read(s, w, tag=tag)
+            await tb.drain()
+            rsp = tb.find_rsp(1, tag)
+            data, err, single, double = tb.model.read(s, w)
+            assert single and not double and rsp["resp"] == OKAY and rsp["data"] == data, f"bit {bit}"
+            (_, ev), = tb.errs
+            assert ev["kind"] == ERR_DATA_CE and ev["set"] == s and ev["way"] == w
+            assert tb.fixes == [(s, w)]
+            tag += 1
+    assert tb.inject_done == 16
+    # double errors per granule
+    for g in range(8):
+        s, w = 4 * (g % 4) + 1, g
+        b0 = g * 64 + 3
+        await tb.inject(b0, b0 + 17)
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+        await tb.drain()
+        tb.errs.clear()
+        tb.read(s, w, tag=tag)
+        await tb.drain()
+        rsp = tb.find_rsp(1, tag)
+        data, err, single, double = tb.model.read(s, w)
+        assert double and rsp["resp"] == SLVERR and rsp["data"] == data
+        assert [e["kind"] for _, e in tb.errs] == [ERR_DATA_UE]
+        tag += 1
+        # victim copy with that granule's strobes cleared
+        tb.op(DOP_VICTIM, s, w, wb_idx=g)
+        await tb.drain()
+        edata, estrb = tb.model.victim(s, w)
+        wb = tb.wb[-1][1]
+        assert wb["strb"] == estrb and wb["data"] & estrb_mask(estrb) == edata & estrb_mask(estrb)
+        assert (wb["strb"] >> (8 * g)) & 0xFF == 0
+        # partial write into the granule: SLVERR, bytes kept, still failing
+        pdata = tb.rng.getrandbits(512)
+        pstrb = 0x3C << (8 * g)
+        assert tb.model.partial(s, w, pdata, pstrb)
+        tb.op(DOP_RMW, s, w, port=2, tag=g, wdb_idx=tb.put_wdb(pdata, pstrb), ack_late=1)
+        tb.read(s, w, tag=tag)
+        await tb.drain()
+        assert tb.find_ack(2, g)["resp"] == SLVERR
+        rsp = tb.find_rsp(1, tag)
+        data, err, _, double = tb.model.read(s, w)
+        assert err and rsp["resp"] == SLVERR and rsp["data"] == data, "partial write into a double error"
+        tag += 1
+        # a write covering the granule heals it
+        hdata = tb.rng.getrandbits(512)
+        hstrb = 0xFF << (8 * g)
+        assert not tb.model.partial(s, w, hdata, hstrb)
+        tb.op(DOP_RMW, s, w, port=2, tag=8 + g, wdb_idx=tb.put_wdb(hdata, hstrb), ack_late=1)
+        tb.read(s, w, tag=tag)
+        await tb.drain()
+        assert tb.find_ack(2, 8 + g)["resp"] == OKAY
+        rsp = tb.find_rsp(1, tag)
+        assert rsp["resp"] == OKAY and rsp["data"] == tb.model.read(s, w)[0]
+        tag += 1
+    # an atomic on a double-error granule: SLVERR, old value 0
+    s, w = 3, 3
+    await tb.inject(5 * 64 + 1, 5 * 64 + 2)
+    tb.write_full(s, w, tb.rng.getrandbits(512))
+    wdata = tb.rng.getrandbits(512)
+    err, old = tb.model.atomic(s, w, dm.ADD, 1, 40, wdata)
+    tb.op(DOP_RMW, s, w, port=4, tag=1, wdb_idx=tb.put_wdb(wdata, FULL), amo=dict(op=dm.ADD, dw=1, offset=40))
+    await tb.drain()
+    ack = tb.find_ack(4, 1)
+    assert err and ack["resp"] == SLVERR and ack["amo_data"] == 0
+
+
+def estrb_mask(strb):
+    return sum(0xFF << (8 * b) for b in range(64) if (strb >> b) & 1)
+
+
+def make_secs(tb, count, port=6, base_tag=0, kinds=None):
+    secs = []
+    for k in range(count):
+        kind = kinds[k] if kinds else tb.rng.choice(["r", "w", "a"])
+        if kind == "r":
+            secs.append(dict(op=OP_READ, port=port, tag=base_tag + k, excl=int(k == 3)))
+        elif kind == "w":
+            data, strb = tb.rng.getrandbits(512), tb.rng.getrandbits(64)
+            secs.append(dict(op=OP_WRITE, port=port, tag=base_tag + k, has_wdb=1, wdb_idx=tb.put_wdb(data, strb),
+                             excl=int(k == 5)))
+        else:
+            op = tb.rng.randrange(1, 11)
+            dw = tb.rng.randrange(2)
+            size = (8 if dw else 4) * (2 if op == dm.CAS else 1)
+            offset = tb.rng.randrange(64 // size) * size
+            data = tb.rng.getrandbits(512)
+            secs.append(dict(op=OP_ATOMIC, port=port, tag=base_tag + k, has_wdb=1,
+                             wdb_idx=tb.put_wdb(data, tb.rng.getrandbits(64)),
+                             amo=dict(op=op, dw=dw, offset=offset)))
+    return secs
+
+
+def expect_merge(tb, fill_data, secs):
+    """Responses of a walk from the list and the fill line, in list order."""
+    line = fill_data
+    strb_acc = 0
+    rsp, ack = {}, {}
+    for sec in secs:
+        if sec["op"] == OP_READ:
+            rsp[sec["tag"]] = (line, EXOKAY if sec["excl"] else OKAY)
+        elif sec["op"] == OP_WRITE:
+            data, strb = tb.wdb[sec["wdb_idx"]]
+            line = dm.merge_bytes(line, data, strb)
+            strb_acc |= strb
+            ack[sec["tag"]] = (EXOKAY if sec["excl"] else OKAY, 0)
+        else:
+            data, _ = tb.wdb[sec["wdb_idx"]]
+            a = sec["amo"]
+            line, old, strb = dm.apply_amo(line, a["op"], a["dw"], a["offset"], data)
+            strb_acc |= strb
+            ack[sec["tag"]] = (OKAY, old)
+    return line, strb_acc, rsp, ack
+
+
+@cocotb.test()
+async def test_fill_merge(dut):
+    """Fills whose lists hold 8 mixed secondaries: reads see the line merged so
+    far, writes and atomics are acknowledged with the fill's response and old
+    value, the merged line lands in the bank; back-to-back fills overlap their
+    walks; a no-allocate entry sends its merged bytes to its write-back entry."""
+    tb = DataTb(dut, 6)
+    await tb.start()
+    fills = []
+    for m in range(3):
+        s, w = tb.rng.randrange(NUM_SETS), m
+        secs = make_secs(tb, 8, port=6 + (m % 2), base_tag=8 * m)
+        fill_data = tb.rng.getrandbits(512)
+        line, strb, rsp, ack = expect_merge(tb, fill_data, secs)
+        tb.mshr[10 + m] = (dict(line=(0x55 << 10) | s, way=w, no_alloc=0), secs)
+        fills.append((10 + m, s, w, line, rsp, ack, 6 + (m % 2)))
+        tb.fills.append(dict(mshr=10 + m, resp=OKAY, data=fill_data))
+    # single-element fills back to back
+    for m in range(8):
+        s, w = m + 4, 12
+        secs = make_secs(tb, 1, port=8, base_tag=m, kinds=["r"])
+        fill_data = tb.rng.getrandbits(512)
+        line, strb, rsp, ack = expect_merge(tb, fill_data, secs)
+        tb.mshr[30 + m] = (dict(line=s, way=w), secs)
+        fills.append((30 + m, s, w, line, rsp, ack, 8))
+        tb.fills.append(dict(mshr=30 + m, resp=OKAY, data=fill_data))
+    # no-allocate entry with a reserved write-back entry
+    secs = make_secs(tb, 5, port=9, kinds=["w", "r", "a", "w", "r"])
+    fill_data = tb.rng.getrandbits(512)
+    na_line, na_strb, na_rsp, na_ack = expect_merge(tb, fill_data, secs)
+    tb.mshr[50] = (dict(line=7, way=0, no_alloc=1, wr_reserved=1, wr_wb_idx=21), secs)
+    tb.fills.append(dict(mshr=50, resp=OKAY, data=fill_data))
+    await tb.drain(800)
+    order = [idx for _, idx, _ in tb.merge_done]
+    assert order == [f[0] for f in fills] + [50], f"done order {order}"
+    assert all(err == 0 for _, _, err in tb.merge_done)
+    for idx, s, w, line, rsp, ack, port in fills:
+        for tag, (data, resp) in rsp.items():
+            got = tb.find_rsp(port, tag)
+            assert got["data"] == data and got["resp"] == resp, f"MSHR {idx} read {tag}"
+        for tag, (resp, old) in ack.items():
+            got = tb.find_ack(port, tag)
+            assert got["resp"] == resp and got["amo_data"] == old, f"MSHR {idx} ack {tag}"
+        tb.model.write_full(s, w, line)
+    for tag, (data, resp) in na_rsp.items():
+        assert tb.find_rsp(9, tag)["data"] == data
+    for tag, (resp, old) in na_ack.items():
+        assert tb.find_ack(9, tag)["amo_data"] == old
+    (_, wb), = [x for x in tb.wb if x[1]["wb_idx"] == 21]
+    assert wb["strb"] == na_strb and wb["data"] & estrb_mask(na_strb) == na_line & estrb_mask(na_strb)
+    # overlapped walks: single-element fills start one per cycle
+    starts = tb.start_cycles[3:11]
+    assert max(b - a for a, b in zip(starts, starts[1:])) <= 2, f"walk starts {starts}"
+    assert not tb.wdb, "WDB lines of merged writes not released"
+    # bank contents
+    for k, (idx, s, w, *_rest) in enumerate(fills):
+        tb.read(s, w, tag=k, port=1)
+    await tb.drain()
+    for k, (idx, s, w, line, *_rest) in enumerate(fills):
+        rsp = tb.find_rsp(1, k)
+        assert rsp["data"] == tb.model.read(s, w)[0] and rsp["resp"] == OKAY, f"MSHR {idx} bank line"
+
+
+@cocotb.test()
+async def test_fill_error(dut):
+    """A fill with SLVERR: every requester gets SLVERR, writes are dropped and
+    their WDB lines freed, the bank keeps its line, merge_err with done."""
+    tb = DataTb(dut, 7)
+    await tb.start()
+    s, w = 9, 4
+    old = tb.rng.getrandbits(512)
+    tb.write_full(s, w, old)
+    await tb.drain()
+    secs = make_secs(tb, 8, port=3, kinds=["r", "w", "a", "r", "w", "a", "w", "r"])
+    tb.mshr[2] = (dict(line=s, way=w), secs)
+    tb.fills.append(dict(mshr=2, resp=SLVERR, data=tb.rng.getrandbits(512)))
+    await tb.drain()
+    assert tb.merge_done[-1][1:] == (2, 1)
+    for sec in secs:
+        if sec["op"] == OP_READ:
+            assert tb.find_rsp(3, sec["tag"])["resp"] == SLVERR
+        else:
+            ack = tb.find_ack(3, sec["tag"])
+            assert ack["resp"] == SLVERR and ack["amo_data"] == 0
+    assert not tb.wdb
+    tb.read(s, w, tag=99)
+    await tb.drain()
+    assert tb.find_rsp(1, 99)["data"] == old
+
+
+@cocotb.test()
+async def test_rsp_full_merge_wait(dut):
+    """With the network holding a port's credits, hits fill the response FIFO;
+    the merge then waits for an entry (merge_wait) and nothing is lost."""
+    tb = DataTb(dut, 8)
+    await tb.start()
+    where = rows(tb.rng, 10)
+    for s, w in where:
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+    await tb.drain()
+    tb.hold_ports.add(1)
+    for k, (s, w) in enumerate(where):
+        tb.read(s, w, tag=k, port=1)
+    secs = make_secs(tb, 6, port=1, base_tag=40, kinds=["r", "r", "w", "r", "a", "r"])
+    fill_data = tb.rng.getrandbits(512)
+    line, strb, rsp, ack = expect_merge(tb, fill_data, secs)
+    tb.mshr[5] = (dict(line=2, way=2), secs)
+    tb.fills.append(dict(mshr=5, resp=OKAY, data=fill_data))
+    await tb.idle(80)
+    assert tb.merge_wait_cycles > 0, "merge never waited"
+    assert len([r for _, r in tb.rdata if r["port"] == 1]) == CREDITS
+    tb.release(1)
+    for _ in range(6):
+        await tb.idle(20)
+        tb.release(1)
+    await tb.drain()
+    for k in range(len(where)):
+        assert tb.find_rsp(1, k)["data"] == tb.model.read(*where[k])[0]
+    for tag, (data, resp) in rsp.items():
+        assert tb.find_rsp(1, tag)["data"] == data
+    for tag, (resp, old) in ack.items():
+        assert tb.find_ack(1, tag)["amo_data"] == old
+    dut._log.info("merge waited %d cycles", tb.merge_wait_cycles)
+
+
+@cocotb.test()
+async def test_bank_flood_fill(dut):
+    """One bank flooded with read hits in every pick slot while a fill for that
+    bank waits: the fill asks for an empty slot and completes within the
+    starvation bound (second review case 2)."""
+    tb = DataTb(dut, 9)
+    await tb.start()
+    for s in (0, 4, 8, 12):
+        for w in range(4):
+            tb.write_full(s, w, tb.rng.getrandbits(512))
+    await tb.drain()
+    start = tb.cycle + 2
+    total = 400
+    # ingress and pipe model: a slot picked in cycle k reaches T5 in k + 5,
+    # unless a bubble was requested in cycle k
+    picked = 0
+    fill_sent = None
+    waits = []
+    secs = None
+    for k in range(total):
+        await tb.idle(1)
+        c = tb.cycle
+        if c in tb.bubbles:
+            continue
+        s, w = 4 * (picked % 4), picked % 4
+        op = dict(dop=DOP_READ, set=s, way=w, port=8 + picked % 4, tag=picked % 128)
+        tb.t5_sched[c + 5] = op
+        picked += 1
+        if k == 50:
+            secs = make_secs(tb, 1, port=2, kinds=["w"])
+            tb.mshr[9] = (dict(line=8, way=9), secs)
+            tb.fills.append(dict(mshr=9, resp=OKAY, data=tb.rng.getrandbits(512)))
+            fill_sent = c
+    await tb.drain()
+    (done_cycle, idx, err), = tb.merge_done
+    walk_end = tb.pop_cycles[-1] + 1
+    wait = done_cycle - walk_end
+    dut._log.info("flooded bank: fill line ready in cycle %d, done in %d (%d cycles); %d bubbles; "
+                  "%d hits, %d replayed", walk_end, done_cycle, wait, len(tb.bubbles), picked, tb.replayed)
+    assert wait > STARVE, "the bank was not flooded"
+    assert tb.replayed < 10
+    assert wait <= STARVE + 8, f"fill waited {wait} cycles for its bank"
+    assert len(tb.rdata) == picked - tb.replayed, f"{len(tb.rdata)} responses for {picked - tb.replayed} reads"
+    assert fill_sent is not None
+
+
+@cocotb.test()
+async def test_hit_throughput(dut):
+    """Random hits offered in every pick slot: read hits alone, then a 2:1 mix
+    of read hits and partial write hits (requirement targets 0.95 and 0.85
+    lines per cycle at the slice)."""
+    tb = DataTb(dut, 10)
+    await tb.start()
+    for s in range(NUM_SETS):
+        for w in range(4):
+            tb.write_full(s, w, tb.rng.getrandbits(512))
+        await tb.drain()
+    results = {}
+    for name, write_share in (("reads", 0.0), ("mix", 1 / 3)):
+        tb.rdata.clear()
+        tb.acks.clear()
+        tb.replayed = 0
+        first = tb.cycle + 6
+        slots = 2000
+        for k in range(slots):
+            await tb.idle(1)
+            c = tb.cycle
+            if c in tb.bubbles:
+                continue
+            s, w = tb.rng.randrange(NUM_SETS), tb.rng.randrange(4)
+            if tb.rng.random() < write_share and len(tb.wdb) < 28:
+                data, strb = tb.rng.getrandbits(512), tb.rng.getrandbits(64) | 1
+                tb.model.partial(s, w, data, strb)
+                op = dict(dop=DOP_RMW, set=s, way=w, port=8 + k % 4, tag=k % 64, ack_late=1,
+                          wdb_idx=tb.put_wdb(data, strb))
+            else:
+                op = dict(dop=DOP_READ, set=s, way=w, port=8 + k % 4, tag=k % 128)
+            tb.t5_sched[c + 5] = op
+        last = tb.cycle + 5
+        await tb.drain()
+        done = len([1 for c, _ in tb.rdata if first <= c <= last + 3])
+        done += len([1 for c, _ in tb.acks if first <= c <= last + 3])
+        rate = done / (last - first + 1)
+        results[name] = rate
+        dut._log.info("%s: %.3f lines per cycle, %d bubbles, %d replayed", name, rate, len(tb.bubbles),
+                      tb.replayed)
+        tb.bubbles.clear()
+    assert results["reads"] >= 0.95, f"read hits {results['reads']:.3f} lines per cycle"
+    assert results["mix"] >= 0.85, f"2:1 mix {results['mix']:.3f} lines per cycle"

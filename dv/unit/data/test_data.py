@@ -1,0 +1,25 @@
+"""Unit tests of the slice data array."""
+
+import pytest
+
+import kn_sim
+
+SOURCES = (["rtl/common/kn_pkg.sv"] + kn_sim.read_filelist("rtl/common.f")
+           + kn_sim.read_filelist("rtl/ingress_data.f") + kn_sim.read_filelist("rtl/common_checkers.f")
+           + kn_sim.read_filelist("rtl/ingress_data_checkers.f"))
+
+TESTS = ["test_hits", "test_partial_writes", "test_atomics", "test_rmw_lock_victim", "test_ecc",
+         "test_fill_merge", "test_fill_error", "test_rsp_full_merge_wait", "test_bank_flood_fill", "test_hit_throughput"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_data(testcase):
+    kn_sim.run(
+        "kn_data",
+        SOURCES,
+        "cocotb_data",
+        name="data_s16",
+        parameters={"NUM_SETS": 16},
+        testcase=testcase,
+        extra_env={"KN_NUM_SETS": "16"},
+    )

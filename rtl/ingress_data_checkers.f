@@ -1,0 +1,4 @@
+// Bound checkers of the slice ingress and data array
+rtl/checkers/kn_ingress_chk.sv
+rtl/checkers/kn_data_chk.sv
+rtl/checkers/kn_ingress_data_binds.sv
