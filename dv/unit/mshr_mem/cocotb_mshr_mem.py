@@ -1,0 +1,209 @@
+"""Directed and random scenarios of kn_mshr with kn_mem."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from mshr_mem_env import LINE_BYTES, RESP_SLVERR, Env
+
+FULL = (1 << LINE_BYTES) - 1
+
+
+def pattern(seed):
+    return bytes((seed * 7 + i) & 0xFF for i in range(LINE_BYTES))
+
+
+async def cycles(env, n):
+    for _ in range(n):
+        await RisingEdge(env.dut.clk)
+
+
+async def install(env, lines):
+    for line in lines:
+        env.read(line)
+    await env.drain()
+    for line in lines:
+        assert line in env.cache
+
+
+@cocotb.test()
+async def test_read_miss_dirty_victim(dut):
+    """A read miss to a line whose dirty victim waits in the write-back buffer."""
+    env = Env(dut, seed=11, rd_latency=30, wr_latency=30, num_lines=8)
+    await env.start()
+    a, b = env.lines[0], env.lines[1]
+    await install(env, [a, b])
+    env.write(a, pattern(1), 0xFF00FF)
+    env.write(b, pattern(2), 0xF0)
+    await env.drain()
+
+    # Forwarded: the whole line waits in the buffer with AW and W held
+    env.hold_writes(True)
+    env.evict(a)
+    await cycles(env, 12)
+    ar_before = len(env.mem.ar_log)
+    rd = env.read(a)
+    await cycles(env, 40)
+    assert rd.answer is not None and rd.answer[0] == 0, "forwarded read not answered"
+    assert all(entry[1] != a for entry in env.mem.ar_log[ar_before:]), "read of a forwarded line"
+
+    # Not forwarded yet (victim data not in): the read waits for the B
+    env.evict(b)
+    rd_b = env.read(b)
+    await cycles(env, 40)
+    assert rd_b.answer is None, "read passed a held write-back"
+    env.hold_writes(False)
+    await env.drain()
+    b_done = max(c for c, line, _ in env.mem.b_log if line == b)
+    ar_b = [c for c, line, _ in env.mem.ar_log if line == b]
+    assert ar_b and ar_b[-1] >= b_done, "AR issued before the write-back had its B"
+    env.check_memory()
+
+
+@cocotb.test()
+async def test_forward_during_w(dut):
+    """Forwarding while the memory port accepts that entry's W, random W backpressure."""
+    env = Env(dut, seed=12, rd_latency=25, wr_latency=25, num_lines=48)
+    await env.start()
+    env.backpressure(w=0.6, aw=0.3)
+    same_cycle = 0
+    forwards = 0
+    for rnd in range(6):
+        lines = env.lines[rnd * 8:(rnd + 1) * 8]
+        await install(env, lines)
+        for i, line in enumerate(lines):
+            env.write(line, pattern(i + rnd), FULL ^ (0xFF << (i % 8 * 8)))
+        await env.drain()
+        for offset, line in enumerate(lines):
+            env.evict(line)
+            await cycles(env, offset + rnd % 3 + 3)
+            env.read(line)
+        await env.drain()
+    w_cycles = {}
+    for line, cycle in zip(env.aw_lines, env.w_cycles):
+        w_cycles.setdefault(line, []).append(cycle)
+    for e in env.mshr_history:
+        if e["fwd"]:
+            forwards += 1
+            if e["alloc"] - 2 in w_cycles.get(e["line"], []):
+                same_cycle += 1
+    env.check_memory()
+    dut._log.info("forwards %d, forward matched in the cycle of its W: %d", forwards, same_cycle)
+    assert forwards > 0
+    assert same_cycle > 0, "no forward met its W in the same cycle"
+
+
+@cocotb.test()
+async def test_write_arounds_then_read(dut):
+    """Two partial write-arounds to a line, then a read inside the write window."""
+    env = Env(dut, seed=13, rd_latency=30, wr_latency=40, num_lines=8)
+    await env.start()
+    for n, line in enumerate(env.lines[:4]):
+        env.write_around(line, pattern(10 + n), 0xFF)
+        env.write_around(line, pattern(20 + n), 0xFF00)
+        await cycles(env, 2 + n)
+        env.read(line)
+        await cycles(env, 3)
+    await env.drain()
+    for line in env.lines[:4]:
+        b_last = max(c for c, l, _ in env.mem.b_log if l == line)
+        ar = [c for c, l, _ in env.mem.ar_log if l == line]
+        assert len(ar) == 1 and ar[0] >= b_last, "read issued inside the write window"
+        assert not any(e["fwd"] for e in env.mshr_history if e["line"] == line)
+    env.check_memory()
+
+
+@cocotb.test()
+async def test_fill_error_full_secondaries(dut):
+    """Fill SLVERR with eight requesters on the list and more queued."""
+    env = Env(dut, seed=14, rd_latency=30, wr_latency=20, num_lines=8)
+    await env.start()
+    env.inval_ready_rate = 0.5
+    a = env.lines[0]
+    env.mem.error_lines.add(a)
+    ops = [env.read(a)]
+    for i in range(11):
+        ops.append(env.write(a, pattern(30 + i), 0xFF << i) if i % 2 else env.read(a))
+    await env.drain()
+    assert all(op.answer[0] == RESP_SLVERR for op in ops), "a requester missed the fill error"
+    assert any(kind == 4 and line == a for kind, line in env.err_events), "read error not logged"
+    env.mem.error_lines.clear()
+    rd = env.read(a)
+    await env.drain()
+    assert rd.answer[0] == 0
+    env.check_memory()
+
+
+@cocotb.test()
+async def test_secondary_at_fill(dut):
+    """A secondary swept across the merge start and end cycles."""
+    for pop_rate in (1.0, 0.5):
+        env = Env(dut, seed=15, rd_latency=20, wr_latency=20, num_lines=40) if pop_rate == 1.0 else env
+        if pop_rate == 1.0:
+            await env.start()
+        env.pop_rate = pop_rate
+        base = 0 if pop_rate == 1.0 else 20
+        for delta in range(20):
+            line = env.lines[base + delta]
+            env.read(line)
+            env.write(line, pattern(delta), 0xF)
+            await cycles(env, 18 + delta)
+            if delta % 2:
+                env.write(line, pattern(delta + 40), 0xF0)
+            else:
+                env.read(line)
+            await env.drain()
+        env.check_memory()
+    appended_late = sum(1 for e in env.mshr_history if len(e["ops"]) >= 3)
+    dut._log.info("entries whose third requester joined the list: %d of 40", appended_late)
+    assert appended_late > 0
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random reads, writes, evictions and write-arounds on few lines, with backpressure."""
+    env = Env(dut, seed=16, rd_latency=15, wr_latency=15, num_lines=12)
+    await env.start()
+    env.backpressure(aw=0.3, w=0.3, ar=0.3, r=0.3, b=0.3)
+    env.fill_ready_rate = 0.7
+    env.pop_rate = 0.7
+    env.bank_wait = (1, 24)
+    rng = env.rng
+    for n in range(600):
+        line = rng.choice(env.lines)
+        choice = rng.random()
+        if choice < 0.4:
+            env.read(line, no_alloc=rng.random() < 0.2)
+        elif choice < 0.7:
+            env.write(line, pattern(n), rng.getrandbits(LINE_BYTES), no_alloc=rng.random() < 0.2)
+        elif choice < 0.85:
+            env.evict(line)
+        else:
+            env.write_around(line, pattern(n + 1000), rng.getrandbits(LINE_BYTES))
+        await cycles(env, rng.randint(0, 3))
+        if len(env.outstanding) > 200:
+            await env.drain()
+    await env.drain()
+    env.check_memory()
+
+
+@cocotb.test()
+async def test_reuse_period(dut):
+    """MSHR reuse period at full load with an 80-cycle memory."""
+    env = Env(dut, seed=17, rd_latency=80, wr_latency=80, num_lines=2600)
+    await env.start()
+    start = env.cycle
+    for line in env.lines[:2500]:
+        while len(env.outstanding) >= 256:
+            await RisingEdge(dut.clk)
+        env.read(line)
+    await env.drain(limit=100000)
+    elapsed = env.cycle - start
+    periods = []
+    for allocs in env.alloc_log.values():
+        periods += [b - a for a, b in zip(allocs, allocs[1:])]
+    steady = sorted(periods)
+    mean = sum(steady) / len(steady)
+    dut._log.info("MSHR reuse period: mean %.1f, max %d, min %d cycles over %d reuses; "
+                  "%.3f misses per cycle", mean, steady[-1], steady[0], len(steady), 2500 / elapsed)
+    env.check_memory()
+    assert mean <= 91, f"reuse period {mean:.1f} above the 91-cycle budget"

@@ -1,0 +1,30 @@
+"""kn_mshr with kn_mem: one pytest per scenario."""
+
+import pytest
+
+import kn_sim
+
+SOURCES = kn_sim.read_filelist("rtl/mshr_mem.f") + kn_sim.read_filelist("rtl/mshr_mem_chk.f") + [
+    "dv/unit/mshr_mem/kn_mshr_mem_tb.sv"
+]
+
+SCENARIOS = [
+    "test_read_miss_dirty_victim",
+    "test_forward_during_w",
+    "test_write_arounds_then_read",
+    "test_fill_error_full_secondaries",
+    "test_secondary_at_fill",
+    "test_random_mix",
+    "test_reuse_period",
+]
+
+
+@pytest.mark.parametrize("scenario", SCENARIOS)
+def test_mshr_mem(scenario):
+    kn_sim.run(
+        "kn_mshr_mem_tb",
+        SOURCES,
+        "cocotb_mshr_mem",
+        name="mshr_mem",
+        testcase=scenario,
+    )

@@ -1,0 +1,256 @@
+// Bound checker of kn_mshr.
+//
+// Besides the use of the commit and merge ports we check one MSHR per line
+// and bounded retirement. The retirement bound is counted from the fill
+// handshake and assumes the merge timing of kn_data and the acceptance of the
+// invalidation given by the parameters below.
+module kn_mshr_chk
+  import kn_pkg::*;
+#(
+    parameter int unsigned NUM_ENTRIES = KN_MSHRS,
+    // Fill handshake to merge start
+    parameter int unsigned MERGE_START_MAX = 4,
+    // Cycles an offered list element waits for its pop
+    parameter int unsigned POP_WAIT_MAX = 4,
+    // Closing pop to merge done, the bank wait of a starving fill
+    parameter int unsigned BANK_WAIT_MAX = 24,
+    // Invalidation offer to ingress acceptance, and acceptance to its commit
+    parameter int unsigned INVAL_ACCEPT_MAX = 16,
+    parameter int unsigned INVAL_COMMIT_MAX = 6,
+    // The tail is held while a possible append is in T3 or T4, and retirements
+    // that meet in one cycle go one per cycle
+    parameter int unsigned RETIRE_BOUND = MERGE_START_MAX + 1 + KN_SEC_MAX * (POP_WAIT_MAX + 1)
+        + 2 + BANK_WAIT_MAX + INVAL_ACCEPT_MAX + INVAL_COMMIT_MAX + NUM_ENTRIES + 1,
+    localparam int unsigned CountW = KN_SEC_W + 1,
+    localparam int unsigned AgeW = $clog2(RETIRE_BOUND + 2)
+) (
+    // The checks read only some fields of the records
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                 tagpipe_mshr_alloc_t4_i,
+    input kn_mshr_alloc_t       tagpipe_mshr_alloc_info_t4_i,
+    input logic                 tagpipe_mshr_append_t4_i,
+    input logic [KN_MSHR_W-1:0] tagpipe_mshr_append_idx_t4_i,
+    input logic [KN_MSHR_W-1:0] mshr_tagpipe_alloc_idx_t4_o,
+    input logic [KN_MSHR_W:0]   mshr_tagpipe_free_count_t2_o,
+    input logic                 tagpipe_mshr_inval_done_t4_i,
+    input logic [KN_MSHR_W-1:0] tagpipe_mshr_inval_idx_t4_i,
+    input logic                 mshr_tagpipe_retire_o,
+    input logic [KN_MSHR_W-1:0] mshr_tagpipe_retire_idx_o,
+    input logic                 data_mshr_merge_start_i,
+    input logic [KN_MSHR_W-1:0] data_mshr_merge_idx_i,
+    input logic                 mshr_data_sec_valid_o,
+    input kn_sec_t              mshr_data_sec_o,
+    input logic                 mshr_data_sec_last_o,
+    input logic                 data_mshr_sec_pop_i,
+    input logic                 data_mshr_merge_done_i,
+    input logic                 mshr_ingress_inval_valid_o,
+    input kn_pipe_op_t          mshr_ingress_inval_op_o,
+    input logic                 ingress_mshr_inval_ready_i,
+    input logic                 mem_mshr_fill_i,
+    input logic [KN_MSHR_W-1:0] mem_mshr_fill_idx_i,
+    input logic                 mshr_mem_req_valid_o,
+    input logic                 mem_mshr_req_ready_i,
+    input logic                 mem_mshr_req_blocked_i,
+
+    // Internal state
+    input logic [NUM_ENTRIES-1:0] valid_q,
+    input kn_mshr_alloc_t         record_q[NUM_ENTRIES],
+    input logic [CountW-1:0]      count_q[NUM_ENTRIES],
+    input logic                   merge_active_q
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  logic check_off;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign check_off = !rst_ni || !reset_seen;
+
+  logic [KN_MSHR_W-1:0] data_mshr_merge_idx_q;
+  logic [NUM_ENTRIES-1:0] filled_q;
+  logic [NUM_ENTRIES-1:0] inval_sent_q;
+  logic [AgeW-1:0] age_q[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0] closed_q;
+  logic [3:0] closed_count_q;
+  logic walk_close;
+
+  assign walk_close = data_mshr_sec_pop_i && mshr_data_sec_last_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_count_q <= '0;
+    end else begin
+      closed_count_q <= closed_count_q + 4'(walk_close) - 4'(data_mshr_merge_done_i);
+    end
+  end
+
+  // One MSHR per line
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_line
+    logic [NUM_ENTRIES-1:0] same_line;
+    always_comb begin
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        same_line[j] = valid_q[j] && (record_q[j].line == record_q[i].line);
+      end
+    end
+    a_one_mshr_per_line :
+    assert property (@(posedge clk_i) disable iff (check_off) valid_q[i] |-> $onehot(same_line))
+    else $error("two MSHRs hold line %h", record_q[i].line);
+  end
+
+  logic [NUM_ENTRIES-1:0] alloc_line_match;
+  always_comb begin
+    for (int j = 0; j < NUM_ENTRIES; j++) begin
+      alloc_line_match[j] = valid_q[j] && (record_q[j].line == tagpipe_mshr_alloc_info_t4_i.line);
+    end
+  end
+
+  a_alloc_new_line :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      tagpipe_mshr_alloc_t4_i |-> alloc_line_match == '0)
+  else $error("allocation of a line that already has an MSHR");
+
+  // Commit port use
+  a_alloc_free :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      tagpipe_mshr_alloc_t4_i |-> mshr_tagpipe_free_count_t2_o != '0 &&
+      !valid_q[mshr_tagpipe_alloc_idx_t4_o])
+  else $error("allocation with no free entry");
+
+  a_one_list_write :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      !(tagpipe_mshr_alloc_t4_i && tagpipe_mshr_append_t4_i))
+  else $error("allocation and append in one cycle");
+
+  a_append_open :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      tagpipe_mshr_append_t4_i |-> valid_q[tagpipe_mshr_append_idx_t4_i] &&
+      count_q[tagpipe_mshr_append_idx_t4_i] < CountW'(KN_SEC_MAX) &&
+      !closed_q[tagpipe_mshr_append_idx_t4_i])
+  else $error("append to a free, full or closed list");
+
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      32'(mshr_tagpipe_free_count_t2_o) == NUM_ENTRIES - $countones(valid_q))
+  else $error("free count does not match the table");
+
+  // Merge port use
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_mshr_merge_idx_q <= '0;
+    end else if (data_mshr_merge_start_i) begin
+      data_mshr_merge_idx_q <= data_mshr_merge_idx_i;
+    end
+  end
+
+  a_merge_start_filled :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      data_mshr_merge_start_i |-> filled_q[data_mshr_merge_idx_i] &&
+      (!merge_active_q || (data_mshr_sec_pop_i && mshr_data_sec_last_o)))
+  else $error("merge start for an entry without a fill or during another walk");
+
+  a_pop_valid :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      data_mshr_sec_pop_i |-> mshr_data_sec_valid_o)
+  else $error("pop without a list element");
+
+  a_element_held :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      mshr_data_sec_valid_o && !data_mshr_sec_pop_i && !data_mshr_merge_done_i |=>
+      mshr_data_sec_valid_o && $stable(mshr_data_sec_o) && $stable(mshr_data_sec_last_o))
+  else $error("list element changed before its pop");
+
+  a_closed_lists :
+  assert property (@(posedge clk_i) disable iff (check_off) closed_count_q <= 4'd4)
+  else $error("more than four closed lists wait for their bank write");
+
+  a_done_after_last :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      data_mshr_merge_done_i |-> closed_count_q != '0)
+  else $error("merge done before the closing pop");
+
+  a_fill_once :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      mem_mshr_fill_i |-> valid_q[mem_mshr_fill_idx_i] && !filled_q[mem_mshr_fill_idx_i])
+  else $error("fill for a free entry or a second fill");
+
+  a_inval_done_sent :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      tagpipe_mshr_inval_done_t4_i |-> inval_sent_q[tagpipe_mshr_inval_idx_t4_i])
+  else $error("invalidation commit for an entry that sent none");
+
+  a_retire_valid :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      mshr_tagpipe_retire_o |-> filled_q[mshr_tagpipe_retire_idx_o])
+  else $error("retirement of an entry without a fill");
+
+  a_inval_op :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      mshr_ingress_inval_valid_o |-> mshr_ingress_inval_op_o.op == KN_OP_FILL_INVAL &&
+      mshr_ingress_inval_op_o.by_way)
+  else $error("malformed fill invalidation");
+
+  a_req_outcome :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      mem_mshr_req_ready_i || mem_mshr_req_blocked_i |->
+      mshr_mem_req_valid_o && !(mem_mshr_req_ready_i && mem_mshr_req_blocked_i))
+  else $error("request both accepted and refused, or answered when not offered");
+
+  kn_valid_ready_chk #(
+      .WIDTH($bits(kn_pipe_op_t))
+  ) u_inval_chk (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (mshr_ingress_inval_valid_o),
+      .ready_i  (ingress_mshr_inval_ready_i),
+      .payload_i(mshr_ingress_inval_op_o)
+  );
+
+  // Bounded retirement, counted from the fill handshake
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        filled_q[i] <= 1'b0;
+        inval_sent_q[i] <= 1'b0;
+        closed_q[i] <= 1'b0;
+        age_q[i] <= '0;
+      end else begin
+        if (walk_close && data_mshr_merge_idx_q == KN_MSHR_W'(i)) begin
+          closed_q[i] <= 1'b1;
+        end
+        if (mshr_tagpipe_retire_o && mshr_tagpipe_retire_idx_o == KN_MSHR_W'(i)) begin
+          filled_q[i] <= 1'b0;
+          inval_sent_q[i] <= 1'b0;
+          closed_q[i] <= 1'b0;
+          age_q[i] <= '0;
+        end else if (filled_q[i] && age_q[i] != '1) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+        if (mem_mshr_fill_i && mem_mshr_fill_idx_i == KN_MSHR_W'(i)) begin
+          filled_q[i] <= 1'b1;
+          age_q[i] <= '0;
+        end
+        if (mshr_ingress_inval_valid_o && ingress_mshr_inval_ready_i &&
+            mshr_ingress_inval_op_o.mshr == KN_MSHR_W'(i)) begin
+          inval_sent_q[i] <= 1'b1;
+        end
+      end
+    end
+
+    a_bounded_retirement :
+    assert property (@(posedge clk_i) disable iff (check_off)
+        32'(age_q[i]) <= RETIRE_BOUND)
+    else $error("MSHR %0d not retired %0d cycles after its fill", i, RETIRE_BOUND);
+  end
+
+endmodule
