@@ -1,0 +1,4 @@
+// Register block
+rtl/csr/kn_csr_pkg.sv
+rtl/csr/kn_csr_err_log.sv
+rtl/csr/kn_csr.sv

@@ -1,0 +1,3 @@
+// Bound checkers of the register block
+rtl/checkers/kn_csr_chk.sv
+rtl/checkers/kn_csr_binds.sv

@@ -1,0 +1,2 @@
+// Maintenance walker, scrubber and way power
+rtl/slice/kn_maint.sv
