@@ -1,0 +1,196 @@
+"""Tag-pipeline unit tests: directed pairs, storms, exclusives, quotas, ECC and maintenance."""
+
+import itertools
+import os
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from tagpipe_env import Env
+from tagpipe_types import HINT
+
+NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
+
+
+async def settle(env, cycles=4):
+    for _ in range(cycles):
+        await FallingEdge(env.dut.clk_i)
+
+
+@cocotb.test()
+async def basic_policy(dut):
+    env = Env(dut, NUM_SETS, seed=1)
+    await env.reset()
+    a, b, c = env.line(1, 5), env.line(1, 6), env.line(2, 7)
+    env.op("READ", a)
+    await env.drain()
+    env.op("READ", a)
+    env.op("WRITE", a, full=True)
+    env.op("WRITE", a)
+    env.op("ATOMIC", a)
+    env.op("WRITE", b, full=True)
+    env.op("WRITE", c)
+    env.op("WRITE", env.line(3, 9), io=True, port=8)
+    env.op("WRITE", env.line(3, 10), io=True, stash=True, full=True, port=8)
+    env.op("READ", env.line(3, 10), gap=6)
+    env.op("READ", env.line(4, 11), hint=HINT["NO_ALLOC"])
+    env.op("ATOMIC", env.line(4, 12), hint=HINT["NO_ALLOC"])
+    await env.drain()
+    await env.check_counters([0])
+    env.finish()
+
+
+KINDS = {
+    "R": dict(kind="READ"),
+    "WF": dict(kind="WRITE", full=True),
+    "WP": dict(kind="WRITE"),
+    "A": dict(kind="ATOMIC"),
+    "S": dict(kind="WRITE", io=True, stash=True, full=True, port=9),
+}
+
+
+@cocotb.test()
+async def pairs_same_line_and_set(dut):
+    """Every pair of operations to one line or one set at pipe distances 1 to 5."""
+    env = Env(dut, NUM_SETS, seed=2)
+    await env.reset()
+    tag = 100
+    for first, second in itertools.product(KINDS, KINDS):
+        for same_line in (True, False):
+            for prior in ("absent", "clean", "dirty", "pending"):
+                for distance in range(1, 6):
+                    tag += 2
+                    set_ = tag % NUM_SETS
+                    line0 = env.line(set_, tag)
+                    line1 = line0 if same_line else env.line(set_, tag + 1)
+                    if prior != "absent":
+                        env.op("READ" if prior != "dirty" else "WRITE", line0, full=prior == "dirty")
+                        if prior != "pending":
+                            await env.drain()
+                    spec0 = dict(KINDS[first])
+                    spec1 = dict(KINDS[second])
+                    env.op(spec0.pop("kind"), line0, **spec0)
+                    env.op(spec1.pop("kind"), line1, gap=distance - 1, **spec1)
+                    await env.drain()
+    await env.check_counters([0])
+    dut._log.info(f"pairs: {env.commits} commits, replays {dict(env.replays)}")
+    env.finish()
+
+
+@cocotb.test()
+async def storm_full_tables(dut):
+    """Random traffic on a few lines with the MSHR table, lists and replay queue full."""
+    env = Env(dut, NUM_SETS, seed=3, mshr_cap=3, wb_cap=2, trk_cap=3, rsp_cap=2, fill_lat=(30, 80),
+              wb_lat=(5, 40))
+    await env.reset()
+    rng = random.Random(3)
+    lines = [env.line(s, t) for s in (1, 2) for t in range(20, 24)]
+    await env.write_part(0, mask=0x000F)
+    for _ in range(2500):
+        kind = rng.choice(["R", "R", "WF", "WP", "A", "S"])
+        spec = dict(KINDS[kind])
+        spec["hint"] = rng.choice([0, 0, 0, 1, 2, 3])
+        env.op(spec.pop("kind"), rng.choice(lines), gap=rng.choice([0, 0, 0, 1, 3]), **spec)
+    await env.drain(limit=200000)
+    await env.check_counters([0])
+    dut._log.info(f"storm: {env.commits} commits, replays {dict(env.replays)}, longest list {env.max_sec}")
+    assert env.replays["ORDER"] > 0 and env.replays["MSHR_FULL"] > 0, "storm did not reach full tables"
+    assert env.max_sec == 8, "secondary lists never filled"
+    env.finish()
+
+
+@cocotb.test()
+async def exclusive_two_ports(dut):
+    """Exclusive reads from two ports, then exclusive writes at spacings 0 to 5."""
+    env = Env(dut, NUM_SETS, seed=4)
+    await env.reset()
+    for spacing in range(6):
+        for present in (False, True):
+            line = env.line(3, 40 + spacing * 2 + int(present))
+            if present:
+                env.op("READ", line)
+                await env.drain()
+            env.op("READ", line, excl=True, port=0, axi_id=3)
+            env.op("READ", line, excl=True, port=1, axi_id=3)
+            await env.drain()
+            env.op("WRITE", line, excl=True, port=0, axi_id=3)
+            env.op("WRITE", line, excl=True, port=1, axi_id=3, gap=spacing)
+            await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def quota_shrink_and_mask_move(dut):
+    """A partition above its quota and a partition whose mask moved away."""
+    env = Env(dut, NUM_SETS, seed=5)
+    await env.reset()
+    await env.write_part(1, mask=0x00FF)
+    for tag in range(8):
+        env.op("WRITE", env.line(5, 200 + tag), part=1, full=True, gap=3)
+    for tag in range(4):
+        env.op("READ", env.line(6, 300 + tag), part=1, gap=3)
+    await env.drain()
+    # Shrink the quota below the occupancy: misses evict own lines without allocating
+    await env.write_part(1, mask=0x00FF, quota=6)
+    for tag in range(8):
+        env.op("READ", env.line(5, 400 + tag), part=1, gap=4)
+        env.op("WRITE", env.line(6, 500 + tag), part=1, gap=4)
+    await env.drain()
+    # At the quota with the mask moved away from the own lines
+    await env.write_part(1, mask=0xFF00, quota=env.ref.occupancy(1))
+    for tag in range(6):
+        env.op("READ", env.line(5, 600 + tag), part=1, gap=4)
+    await env.drain()
+    await env.check_counters([0, 1])
+    env.finish()
+
+
+@cocotb.test()
+async def tag_errors_with_fill(dut):
+    """Single and double tag errors on the hit way while a fill targets the same set."""
+    env = Env(dut, NUM_SETS, seed=6, fill_lat=(40, 40))
+    await env.reset()
+    for double, bit0, bit1 in ((False, 20, 0), (True, 12, 30)):
+        base = 700 if not double else 800
+        hit_line = env.line(7, base)
+        await env.inject(double, bit0, bit1)
+        env.op("WRITE", hit_line, full=True)
+        await env.drain()
+        # A miss to the set, then a read of the erroneous way while the fill is pending
+        env.op("READ", env.line(7, base + 1))
+        env.op("READ", hit_line, gap=8)
+        env.op("READ", hit_line, gap=8)
+        await env.drain()
+    kinds = [e["kind"] for e in env.err_events]
+    assert kinds == [2, 3], f"tag error events {env.err_events}"
+    await env.check_counters([0])
+    env.finish()
+
+
+@cocotb.test()
+async def maintenance_and_fill_error(dut):
+    """Clean and invalidate by line and by way, and a fill-error invalidation."""
+    env = Env(dut, NUM_SETS, seed=7)
+    await env.reset()
+    lines = [env.line(9, 900 + t) for t in range(4)]
+    for line in lines:
+        env.op("WRITE", line, full=True)
+    await env.drain()
+    env.op("CLEAN", lines[0])
+    env.op("INVAL", lines[1])
+    env.op("CLEAN_INVAL", lines[2])
+    env.op("CLEAN_INVAL", 9, by_way=True, way=3)
+    env.op("CLEAN", lines[0])
+    env.op("SCRUB", 9, by_way=True, way=0)
+    await env.drain()
+    bad = env.line(10, 950)
+    env.fill_errors.add(bad)
+    env.op("READ", bad)
+    env.op("WRITE", bad, gap=2)
+    env.op("READ", bad, gap=2)
+    await env.drain()
+    env.op("READ", bad)
+    await env.drain()
+    await env.check_counters([0])
+    env.finish()

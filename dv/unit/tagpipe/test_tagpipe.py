@@ -1,0 +1,30 @@
+"""Tag-pipeline unit tests."""
+
+import pytest
+
+import kn_sim
+
+SOURCES = (kn_sim.COMMON + kn_sim.read_filelist("rtl/tagpipe.f") + kn_sim.read_filelist("rtl/tagpipe_checkers.f")
+           + ["dv/unit/tagpipe/kn_tagpipe_tb.sv"])
+NUM_SETS = 16
+
+
+@pytest.mark.parametrize("testcase", [
+    "basic_policy",
+    "pairs_same_line_and_set",
+    "storm_full_tables",
+    "exclusive_two_ports",
+    "quota_shrink_and_mask_move",
+    "tag_errors_with_fill",
+    "maintenance_and_fill_error",
+])
+def test_tagpipe(testcase):
+    kn_sim.run(
+        "kn_tagpipe_tb",
+        SOURCES,
+        "cocotb_tagpipe",
+        name=f"tagpipe_{NUM_SETS}",
+        parameters={"NUM_SETS": NUM_SETS},
+        testcase=testcase,
+        extra_env={"KN_NUM_SETS": str(NUM_SETS)},
+    )

@@ -1,0 +1,173 @@
+// Bound checker of kn_tagpipe: one way per line, occupancy against the tag
+// contents, quota on allocation, replay order and queue admission
+module kn_tagpipe_chk
+  import kn_pkg::*;
+  import kn_tagpipe_pkg::*;
+#(
+    parameter int unsigned NUM_SETS = KN_NUM_SETS,
+    localparam int unsigned SET_W = $clog2(NUM_SETS),
+    localparam int unsigned QueueCntW = $clog2(KN_REPLAY_DEPTH + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_q,
+
+    // Tag writes
+    input logic         [KN_WAYS-1:0]            tag_we,
+    input logic         [KN_WAYS-1:0][SET_W-1:0] tag_wset,
+    input kn_tp_entry_t [KN_WAYS-1:0]            tag_wentry,
+
+    // Commit and counters
+    input kn_tp_dec_t                                 dec_t4_q,
+    input kn_pipe_op_t                                t4_op_q,
+    input logic                                       t3_valid_q,
+    input kn_tp_part_t                                part_row_t3_q,
+    input logic        [KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q,
+
+    // Replay queue
+    input logic          [KN_REPLAY_DEPTH-1:0] queue_valid_q,
+    input kn_tp_replay_t [KN_REPLAY_DEPTH-1:0] queue_entry_q,
+    input logic          [      QueueCntW-1:0] queue_free,
+    input logic                                ingress_tagpipe_valid_i,
+    input kn_pipe_op_t                         ingress_tagpipe_op_i,
+    input logic                                ingress_tagpipe_replay_pop_i,
+    input logic                                tagpipe_ingress_admit_o,
+    input logic                                tagpipe_ingress_replay_valid_o,
+    input kn_pipe_op_t                         tagpipe_ingress_replay_op_o
+);
+
+  // Checks start at the first reset, not from the random initial state
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  logic check_off;
+
+  assign check_off = !rst_ni || !reset_seen || init_q;
+
+  // Shadow of the tag contents, written like the RAMs (simulation only)
+  kn_tp_entry_t shadow[NUM_SETS][KN_WAYS];
+  int shadow_occ[KN_PARTS];
+  logic [NUM_SETS-1:0] set_written;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int way = 0; way < KN_WAYS; way++) begin
+          shadow[set][way] = '0;
+        end
+      end
+      for (int part = 0; part < KN_PARTS; part++) begin
+        shadow_occ[part] = 0;
+      end
+      set_written <= '0;
+    end else begin
+      set_written <= '0;
+      for (int way = 0; way < KN_WAYS; way++) begin
+        if (tag_we[way]) begin
+          if (shadow[tag_wset[way]][way].valid) shadow_occ[shadow[tag_wset[way]][way].part]--;
+          if (tag_wentry[way].valid) shadow_occ[tag_wentry[way].part]++;
+          shadow[tag_wset[way]][way] = tag_wentry[way];
+          set_written[tag_wset[way]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A line in at most one way of its set
+  logic duplicate;
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int set = 0; set < NUM_SETS; set++) begin
+      if (set_written[set]) begin
+        for (int first = 0; first < KN_WAYS; first++) begin
+          for (int second = first + 1; second < KN_WAYS; second++) begin
+            if (shadow[set][first].valid && shadow[set][second].valid
+                && (shadow[set][first].tag == shadow[set][second].tag)) begin
+              duplicate = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_one_way_per_line :
+  assert property (@(posedge clk_i) disable iff (check_off) !duplicate);
+
+  // Occupancy equals the tag contents
+  logic occ_mismatch;
+
+  always_comb begin
+    occ_mismatch = 1'b0;
+    for (int part = 0; part < KN_PARTS; part++) begin
+      if (int'(occ_q[part]) != shadow_occ[part]) occ_mismatch = 1'b1;
+    end
+  end
+
+  a_occupancy_matches_tags :
+  assert property (@(posedge clk_i) disable iff (check_off) !occ_mismatch);
+
+  // An allocation never raises occupancy above the quota of its lookup
+  logic [KN_QUOTA_W-1:0] quota_t4;
+
+  always_ff @(posedge clk_i) begin
+    if (t3_valid_q) quota_t4 <= part_row_t3_q.quota;
+  end
+
+  a_allocation_within_quota :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      dec_t4_q.occ_inc && !(dec_t4_q.occ_dec0 && (dec_t4_q.occ_dec0_part == dec_t4_q.occ_inc_part))
+      |-> occ_q[dec_t4_q.occ_inc_part] < quota_t4);
+
+  // Replay order: nothing leaves the queue or commits ahead of an older
+  // queued operation of its line
+  function automatic logic older_queued(input kn_pipe_op_t op);
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < KN_REPLAY_DEPTH; slot++) begin
+      if (queue_valid_q[slot] && kn_op_by_line(
+              queue_entry_q[slot].op
+          ) && kn_op_by_line(
+              op
+          ) && (queue_entry_q[slot].op.line == op.line) && kn_age_older(
+              queue_entry_q[slot].op.age, op.age
+          )) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  a_replay_leaves_in_age_order :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      ingress_tagpipe_replay_pop_i |-> tagpipe_ingress_replay_valid_o && !older_queued(
+      tagpipe_ingress_replay_op_o
+  ));
+
+  a_commit_behind_older_replays :
+  assert property (@(posedge clk_i) disable iff (check_off) dec_t4_q.commit |-> !older_queued(
+      t4_op_q
+  ));
+
+  // Admission: the queue never overflows, and port requests enter only
+  // while admitted
+  a_queue_never_overflows :
+  assert property (@(posedge clk_i) disable iff (check_off) dec_t4_q.replay |-> queue_free != '0);
+
+  a_port_request_admitted :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      ingress_tagpipe_valid_i && !ingress_tagpipe_op_i.replayed && kn_op_port(
+      ingress_tagpipe_op_i
+  ) |-> tagpipe_ingress_admit_o);
+
+  a_fill_inval_never_replays :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      dec_t4_q.replay |-> t4_op_q.op != KN_OP_FILL_INVAL);
+
+endmodule

@@ -1,0 +1,126 @@
+// Types local to the tag pipeline and its replacement, stash and monitor units
+package kn_tagpipe_pkg;
+  import kn_pkg::*;
+
+  // Tag entry in codeword order (valid is bit 0). The tag field is sized for
+  // the smallest set count, and only its low bits are stored.
+  typedef struct packed {
+    logic [KN_LINE_W-1:0] tag;
+    logic [KN_PART_W-1:0] part;
+    logic                 stash;
+    logic                 dirty;
+    logic                 valid;
+  } kn_tp_entry_t;
+
+  localparam int unsigned KN_TP_STATE_W = KN_PART_W + 3;
+  localparam int unsigned KN_TP_RRIP_W = KN_WAYS * KN_RRPV_W;
+  localparam int unsigned KN_TP_STAT_W = 48;
+
+  // Resources that a replayed operation can hold a reservation on
+  typedef enum logic [1:0] {
+    KN_RSV_MSHR = 2'd0,
+    KN_RSV_WB   = 2'd1,
+    KN_RSV_MTRK = 2'd2
+  } kn_rsv_e;
+
+  localparam int unsigned KN_RSV_NUM = 3;
+
+  // Replay-queue entry
+  typedef struct packed {
+    kn_pipe_op_t op;
+    kn_replay_e  cause;
+  } kn_tp_replay_t;
+
+  // Partition table row
+  typedef struct packed {
+    logic [KN_WAYS-1:0]    way_mask;
+    logic [KN_QUOTA_W-1:0] quota;
+    logic [KN_QUOTA_W-1:0] stash_quota;
+  } kn_tp_part_t;
+
+  // Outcome of T3, registered into T4 and kept in T5 and T6 for the
+  // corrections of younger operations
+  typedef struct packed {
+    logic                    valid;
+    logic                    commit;
+    logic                    replay;
+    kn_replay_e              cause;
+    logic                    port_op;
+    // tag and RRIP writes
+    logic [KN_WAYS-1:0]      tag_we;
+    logic                    rrip_we;
+    logic [KN_TP_RRIP_W-1:0] rrip;
+    // MSHR
+    logic                    mshr_alloc;
+    kn_mshr_alloc_t          alloc;
+    logic                    mshr_append;
+    logic [KN_MSHR_W-1:0]    mshr_idx;
+    logic                    sec_excl;
+    // memory write, forwarding pin
+    logic                    mem_alloc;
+    logic [KN_LINE_W-1:0]    mem_line;
+    logic [KN_PART_W-1:0]    mem_part;
+    logic                    fwd_pin;
+    logic [KN_WB_W-1:0]      fwd_idx;
+    // responses
+    logic                    rsp_reserve;
+    logic                    ack_reserve;
+    logic                    ack_now;
+    kn_resp_e                ack_resp;
+    logic                    wdb_free;
+    logic                    miss_token;
+    // exclusive monitors
+    logic                    mon_set;
+    logic                    mon_clear;
+    // counters
+    logic                    occ_inc;
+    logic [KN_PART_W-1:0]    occ_inc_part;
+    logic                    occ_dec0;
+    logic [KN_PART_W-1:0]    occ_dec0_part;
+    logic                    occ_dec1;
+    logic [KN_PART_W-1:0]    occ_dec1_part;
+    logic                    stash_inc;
+    logic [KN_PART_W-1:0]    stash_inc_part;
+    logic                    stash_dec0;
+    logic [KN_PART_W-1:0]    stash_dec0_part;
+    logic                    stash_dec1;
+    logic [KN_PART_W-1:0]    stash_dec1_part;
+    logic                    count_hit;
+    logic                    count_miss;
+    // T5 issue
+    logic                    data_valid;
+    kn_dop_e                 dop;
+    logic [KN_WAY_W-1:0]     way;
+    logic                    victim;
+    logic                    ack_late;
+    logic                    excl_ok;
+    logic                    fix_tag;
+    // maintenance and fill-error invalidation
+    logic                    maint_commit;
+    logic                    maint_replay;
+    logic                    inval_done;
+    // tag errors found by the lookup
+    logic [KN_WAYS-1:0]      err_ce;
+    logic [KN_WAYS-1:0]      err_ue;
+  } kn_tp_dec_t;
+
+  // Modular age compare: a is older than b
+  function automatic logic kn_age_older(input logic [KN_AGE_W-1:0] a, input logic [KN_AGE_W-1:0] b);
+    logic [KN_AGE_W-1:0] diff;
+    diff = a - b;
+    return diff[KN_AGE_W-1];
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Tag-pipeline operations that carry a line address
+  function automatic logic kn_op_by_line(input kn_pipe_op_t op);
+    return (op.op inside {KN_OP_READ, KN_OP_WRITE, KN_OP_ATOMIC})
+        || ((op.op inside {KN_OP_CLEAN, KN_OP_INVAL, KN_OP_CLEAN_INVAL}) && !op.by_way);
+  endfunction
+
+  function automatic logic kn_op_port(input kn_pipe_op_t op);
+    return op.op inside {KN_OP_READ, KN_OP_WRITE, KN_OP_ATOMIC};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

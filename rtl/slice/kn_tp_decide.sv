@@ -1,0 +1,716 @@
+// T3 decision of the tag pipeline. It corrects the T2 lookups against the
+// operations then in T4, T5 and T6, applies the request policy, picks the
+// victim through kn_repl and produces the commit record for T4 together with
+// the new tag entries. Hazards and missing resources end in a replay.
+module kn_tp_decide
+  import kn_pkg::*;
+  import kn_tagpipe_pkg::*;
+#(
+    parameter int unsigned NUM_SETS = KN_NUM_SETS,
+    localparam int unsigned SET_W = $clog2(NUM_SETS),
+    localparam int unsigned RspCntW = $clog2(KN_RSP_FIFO_DEPTH) + 1,
+    localparam int unsigned TAG_W = KN_LINE_W - SET_W
+) (
+    // Operation in T3 and its T2 results
+    input logic                            valid_i,
+    input kn_pipe_op_t                     op_i,
+    input kn_replay_e                      last_cause_i,
+    input kn_maint_cmd_t                   maint_cmd_i,
+    input kn_tp_entry_t [     KN_WAYS-1:0] entry_i,
+    input logic         [     KN_WAYS-1:0] ce_i,
+    input logic         [     KN_WAYS-1:0] ue_i,
+    input logic         [     KN_WAYS-1:0] hit_i,
+    input logic         [KN_TP_RRIP_W-1:0] rrip_i,
+    input logic                            queue_match_i,
+    input logic                            behind_older_i,
+    input logic                            older_ahead_t4_i,
+    input logic                            older_ahead_t5_i,
+
+    // Same line and same set as the operations in T4, T5 and T6
+    input logic same_line_t4_i,
+    input logic same_line_t5_i,
+    input logic same_set_t4_i,
+    input logic same_set_t5_i,
+    input logic same_set_t6_i,
+
+    // Older operations
+    input kn_tp_dec_t                   dec_t4_i,
+    input kn_tp_entry_t [  KN_WAYS-1:0] entry_t4_i,
+    input logic         [KN_MSHR_W-1:0] mshr_alloc_idx_t4_i,
+    input kn_tp_dec_t                   dec_t5_i,
+    input kn_tp_dec_t                   dec_t6_i,
+
+    // MSHR answer of T2
+    input logic                           mshr_hit_i,
+    input logic           [KN_MSHR_W-1:0] mshr_idx_i,
+    input logic                           mshr_no_alloc_i,
+    input logic                           mshr_wr_reserved_i,
+    input logic                           mshr_merging_i,
+    input logic           [   KN_SEC_W:0] mshr_sec_count_i,
+    input logic           [  KN_WAYS-1:0] mshr_pending_ways_i,
+    input kn_mshr_alloc_t [  KN_WAYS-1:0] mshr_pending_info_i,
+    input logic           [  KN_MSHR_W:0] mshr_free_count_i,
+
+    // Write-back and tracking answer of T2
+    input logic               mem_wb_hit_i,
+    input logic               mem_wb_fwd_i,
+    input logic [KN_WB_W-1:0] mem_wb_fwd_idx_i,
+    input logic               mem_trk_hit_i,
+    input logic [  KN_WB_W:0] mem_wb_free_count_i,
+    input logic [KN_MTRK_W:0] mem_trk_free_count_i,
+
+    // RMW locks of T2, exclusive check, response space (this cycle)
+    input logic [KN_WAYS-1:0] locked_i,
+    input logic               excl_ok_i,
+    input logic [RspCntW-1:0] rsp_free_i,
+    input logic [RspCntW-1:0] ack_free_i,
+    input logic               merge_wait_i,
+
+    // Resource reservations for the oldest waiters
+    input logic [KN_RSV_NUM-1:0]               rsv_valid_i,
+    input logic [KN_RSV_NUM-1:0][KN_AGE_W-1:0] rsv_age_i,
+
+    // Way state
+    input logic [KN_WAYS-1:0] pwr_down_i,
+    input logic [KN_WAYS-1:0] way_busy_i,
+
+    // Victim choice in kn_repl
+    output kn_tp_entry_t [     KN_WAYS-1:0] repl_entry_o,
+    output logic         [KN_TP_RRIP_W-1:0] repl_rrip_o,
+    output logic         [     KN_WAYS-1:0] repl_pending_o,
+    output logic                            repl_need_clean_o,
+    output logic         [   KN_RRPV_W-1:0] repl_insert_o,
+    input  logic                            repl_alloc_i,
+    input  logic                            repl_evict_i,
+    input  logic         [    KN_WAY_W-1:0] repl_way_i,
+    input  logic         [KN_TP_RRIP_W-1:0] repl_rrip_i,
+
+    // Stash policy in kn_stash
+    output logic stash_hit_o,
+    output logic stash_hit_bit_o,
+    input  logic stash_i,
+    input  logic stash_alloc_ok_i,
+    input  logic stash_set_bit_i,
+    input  logic stash_clear_bit_i,
+
+    // Result
+    output kn_tp_dec_t                 dec_o,
+    output kn_tp_entry_t [KN_WAYS-1:0] entry_o
+);
+
+  logic [SET_W-1:0] set;
+  logic [KN_LINE_W-1:0] tag;
+
+  assign set = op_i.line[SET_W-1:0];
+  assign tag = op_i.line >> SET_W;
+
+  // Pending ways, corrected by the allocations in T4 and T5
+  logic [KN_WAYS-1:0] pending;
+
+  always_comb begin
+    pending = mshr_pending_ways_i;
+    if (same_set_t4_i && dec_t4_i.mshr_alloc && !dec_t4_i.alloc.no_alloc) begin
+      pending[dec_t4_i.alloc.way] = 1'b1;
+    end
+    if (same_set_t5_i && dec_t5_i.mshr_alloc && !dec_t5_i.alloc.no_alloc) begin
+      pending[dec_t5_i.alloc.way] = 1'b1;
+    end
+  end
+
+  // Tag entries: the write of T4, then repair of pending ways from the MSHR
+  kn_tp_entry_t [KN_WAYS-1:0] entry;
+  logic [KN_WAYS-1:0] ce;
+  logic [KN_WAYS-1:0] ue;
+  logic [KN_WAYS-1:0] hit;
+
+  always_comb begin
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      entry[way] = entry_i[way];
+      ce[way] = ce_i[way];
+      ue[way] = ue_i[way];
+      hit[way] = hit_i[way];
+      if (same_set_t4_i && dec_t4_i.tag_we[way]) begin
+        entry[way] = entry_t4_i[way];
+        ce[way] = 1'b0;
+        ue[way] = 1'b0;
+        hit[way] = entry[way].valid && (entry[way].tag == tag);
+      end else if (ue_i[way] && pending[way]) begin
+        entry[way] = '0;
+        entry[way].valid = 1'b1;
+        entry[way].dirty = 1'b1;
+        entry[way].stash = mshr_pending_info_i[way].stash;
+        entry[way].part = mshr_pending_info_i[way].part;
+        entry[way].tag = mshr_pending_info_i[way].line >> SET_W;
+        hit[way] = entry[way].tag == tag;
+      end
+      if (pwr_down_i[way] || way_busy_i[way]) begin
+        entry[way] = '0;
+        ce[way] = 1'b0;
+        ue[way] = 1'b0;
+        hit[way] = 1'b0;
+      end
+    end
+  end
+
+  logic [KN_WAYS-1:0] ue_lost;
+  logic ue_error;
+
+  assign ue_lost  = ue & ~pending;
+  assign ue_error = ue_lost != '0;
+
+  logic [KN_TP_RRIP_W-1:0] rrip;
+
+  assign rrip = (same_set_t4_i && dec_t4_i.rrip_we) ? dec_t4_i.rrip : rrip_i;
+
+  // MSHR answer corrected by the commits in T5 and then T4
+  logic mshr_hit;
+  logic [KN_MSHR_W-1:0] mshr_idx;
+  logic mshr_no_alloc;
+  logic mshr_wr_reserved;
+  logic mshr_merging;
+  logic [KN_SEC_W:0] sec_count;
+  logic [KN_MSHR_W:0] mshr_free;
+
+  always_comb begin
+    mshr_hit = mshr_hit_i;
+    mshr_idx = mshr_idx_i;
+    mshr_no_alloc = mshr_no_alloc_i;
+    mshr_wr_reserved = mshr_wr_reserved_i;
+    mshr_merging = mshr_merging_i;
+    sec_count = mshr_sec_count_i;
+    if (same_line_t5_i && dec_t5_i.mshr_alloc) begin
+      mshr_hit = 1'b1;
+      mshr_idx = dec_t5_i.mshr_idx;
+      mshr_no_alloc = dec_t5_i.alloc.no_alloc;
+      mshr_wr_reserved = dec_t5_i.alloc.wr_reserved;
+      mshr_merging = 1'b0;
+      sec_count = 1;
+    end else if (same_line_t5_i && dec_t5_i.mshr_append) begin
+      sec_count = sec_count + 1'b1;
+    end
+    if (same_line_t4_i && dec_t4_i.mshr_alloc) begin
+      mshr_hit = 1'b1;
+      mshr_idx = mshr_alloc_idx_t4_i;
+      mshr_no_alloc = dec_t4_i.alloc.no_alloc;
+      mshr_wr_reserved = dec_t4_i.alloc.wr_reserved;
+      mshr_merging = 1'b0;
+      sec_count = 1;
+    end else if (same_line_t4_i && dec_t4_i.mshr_append) begin
+      sec_count = sec_count + 1'b1;
+    end
+    mshr_free = mshr_free_count_i - (KN_MSHR_W + 1)'(dec_t4_i.mshr_alloc)
+        - (KN_MSHR_W + 1)'(dec_t5_i.mshr_alloc);
+  end
+
+  // Write-back and tracking corrected by memory writes of T4 and T5 to the
+  // line. A fresh entry is never forwarded from, so the miss waits for its B.
+  logic wb_hit;
+  logic trk_hit;
+  logic fwd;
+  logic [KN_WB_W:0] wb_free;
+  logic [KN_MTRK_W:0] trk_free;
+  logic new_write;
+
+  assign new_write = (dec_t4_i.mem_alloc && (dec_t4_i.mem_line == op_i.line))
+      || (dec_t5_i.mem_alloc && (dec_t5_i.mem_line == op_i.line));
+  assign wb_hit = mem_wb_hit_i || new_write;
+  assign trk_hit = mem_trk_hit_i || new_write;
+  assign fwd = mem_wb_fwd_i && !new_write;
+  assign wb_free = mem_wb_free_count_i - (KN_WB_W + 1)'(dec_t4_i.mem_alloc)
+      - (KN_WB_W + 1)'(dec_t5_i.mem_alloc);
+  assign trk_free = mem_trk_free_count_i - (KN_MTRK_W + 1)'(dec_t4_i.mem_alloc)
+      - (KN_MTRK_W + 1)'(dec_t5_i.mem_alloc);
+
+  // RMW locks of the issues in T4, T5 and T6
+  logic [KN_WAYS-1:0] locked;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Reads only the issue fields of a commit record
+  function automatic logic rmw_issue(input kn_tp_dec_t dec);
+    return dec.data_valid && (dec.dop inside {KN_DOP_RMW, KN_DOP_ECC_FIX});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    locked = locked_i;
+    if (same_set_t4_i && rmw_issue(dec_t4_i)) locked[dec_t4_i.way] = 1'b1;
+    if (same_set_t5_i && rmw_issue(dec_t5_i)) locked[dec_t5_i.way] = 1'b1;
+    if (same_set_t6_i && rmw_issue(dec_t6_i)) locked[dec_t6_i.way] = 1'b1;
+  end
+
+  // Per-line order by age: behind an older replay-queue entry, behind an
+  // older operation replayed from T4 or T5, or ahead of an older replay in
+  // T1 or T2. A replayed operation can re-enter ahead of older ones of its
+  // line, and only age decides which of them may commit.
+  logic order_replay;
+
+  assign order_replay = kn_op_by_line(
+      op_i
+  ) && (queue_match_i || behind_older_i || (same_line_t4_i && older_ahead_t4_i && dec_t4_i.replay)
+        || (same_line_t5_i && older_ahead_t5_i && dec_t5_i.replay));
+
+  // Resources, one entry of each kept for the oldest waiter
+  function automatic logic reserved_for_other(input kn_rsv_e resource, input kn_replay_e own_cause);
+    kn_replay_e cause;
+    unique case (resource)
+      KN_RSV_MSHR: cause = KN_RPL_MSHR_FULL;
+      KN_RSV_WB: cause = KN_RPL_WB_FULL;
+      default: cause = KN_RPL_MTRK_FULL;
+    endcase
+    return rsv_valid_i[resource]
+        && !(op_i.replayed && (own_cause == cause) && (op_i.age == rsv_age_i[resource]));
+  endfunction
+
+  logic mshr_avail;
+  logic wb_avail;
+  logic trk_avail;
+  logic rsp_avail;
+  logic ack_avail;
+
+  assign mshr_avail = mshr_free > (reserved_for_other(KN_RSV_MSHR, last_cause_i) ? 1 : 0);
+  assign wb_avail   = wb_free > (reserved_for_other(KN_RSV_WB, last_cause_i) ? 1 : 0);
+  assign trk_avail  = trk_free > (reserved_for_other(KN_RSV_MTRK, last_cause_i) ? 1 : 0);
+  assign rsp_avail  = !merge_wait_i && ((rsp_free_i - RspCntW'(dec_t4_i.rsp_reserve)) != '0);
+  assign ack_avail  = !merge_wait_i && ((ack_free_i - RspCntW'(dec_t4_i.ack_reserve)) != '0);
+
+  // Hit way
+  logic hit_any;
+  logic [KN_WAY_W-1:0] hit_way;
+  // Only the state bits of the hit entry are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  kn_tp_entry_t hit_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    hit_way = '0;
+    for (int way = KN_WAYS - 1; way >= 0; way--) begin
+      if (hit[way] && !ue_lost[way]) begin
+        hit_way = KN_WAY_W'(way);
+      end
+    end
+  end
+
+  assign hit_any = (hit & ~ue_lost) != '0;
+  assign hit_entry = entry[hit_way];
+
+  assign stash_hit_o = hit_any && !mshr_hit;
+  assign stash_hit_bit_o = hit_entry.stash;
+
+  // Victim choice inputs
+  logic read;
+  logic write;
+  logic atomic;
+  logic maint_line;
+  logic no_alloc_hint;
+
+  assign read = op_i.op == KN_OP_READ;
+  assign write = op_i.op == KN_OP_WRITE;
+  assign atomic = op_i.op == KN_OP_ATOMIC;
+  assign maint_line = op_i.op inside {KN_OP_CLEAN, KN_OP_INVAL, KN_OP_CLEAN_INVAL};
+  assign no_alloc_hint = op_i.hint == KN_HINT_NO_ALLOC;
+
+  assign repl_entry_o = entry;
+  assign repl_rrip_o = rrip;
+  assign repl_pending_o = pending;
+  assign repl_need_clean_o = write || atomic;
+
+  always_comb begin
+    unique case (op_i.hint)
+      KN_HINT_RETAIN: repl_insert_o = 2'd0;
+      KN_HINT_STREAM: repl_insert_o = 2'd3;
+      default: repl_insert_o = 2'd2;
+    endcase
+  end
+
+  // Decision
+  logic need_mshr;
+  logic need_mem;
+  logic need_rsp;
+  logic need_ack;
+  kn_replay_e hazard;
+  kn_tp_dec_t dec;
+  kn_tp_entry_t [KN_WAYS-1:0] new_entry;
+  logic [KN_WAYS-1:0] change_we;
+  logic [KN_WAYS-1:0] fix_we;
+  logic [KN_WAY_W-1:0] act_way;
+  logic [KN_WAY_W-1:0] lost_way;
+  kn_tp_entry_t act_entry;
+  logic excl_fail;
+  logic alloc_wanted;
+  logic maint_clean;
+  logic maint_inval;
+
+  assign maint_clean = op_i.op inside {KN_OP_CLEAN, KN_OP_CLEAN_INVAL};
+  assign maint_inval = op_i.op inside {KN_OP_INVAL, KN_OP_CLEAN_INVAL};
+  assign excl_fail = write && op_i.excl && !excl_ok_i;
+  assign alloc_wanted = write ? stash_alloc_ok_i : !no_alloc_hint;
+  assign act_way = op_i.by_way ? op_i.way : hit_way;
+  assign act_entry = entry[act_way];
+
+  // A walk by set and way acts only on lines inside its command's scope
+  logic [KN_LINE_W-1:0] maint_way_line;
+  logic [KN_LINE_W-1:0] maint_offset;
+  logic maint_in_scope;
+
+  assign maint_way_line = {act_entry.tag[TAG_W-1:0], set};
+  assign maint_offset = maint_way_line - maint_cmd_i.base;
+
+  always_comb begin
+    unique case (maint_cmd_i.scope)
+      KN_MSCOPE_PART:  maint_in_scope = (act_entry.part == maint_cmd_i.part);
+      KN_MSCOPE_RANGE: maint_in_scope = (maint_offset < maint_cmd_i.lines);
+      default:         maint_in_scope = 1'b1;
+    endcase
+  end
+
+  always_comb begin
+    lost_way = '0;
+    for (int way = KN_WAYS - 1; way >= 0; way--) begin
+      if (ue_lost[way]) begin
+        lost_way = KN_WAY_W'(way);
+      end
+    end
+  end
+
+  always_comb begin
+    dec = '0;
+    new_entry = entry;
+    change_we = '0;
+    need_mshr = 1'b0;
+    need_mem = 1'b0;
+    need_rsp = 1'b0;
+    need_ack = 1'b0;
+    hazard = KN_RPL_NONE;
+    dec.valid = valid_i;
+    dec.port_op = kn_op_port(op_i);
+    dec.rrip = rrip;
+    dec.way = act_way;
+    dec.ack_resp = KN_RESP_OKAY;
+
+    if (kn_op_port(op_i)) begin
+      if (order_replay) begin
+        hazard = KN_RPL_ORDER;
+      end else if (ue_error) begin
+        // Uncorrectable tag elsewhere in the set: answered with SLVERR
+        if (read) begin
+          need_rsp = 1'b1;
+          dec.rsp_reserve = 1'b1;
+          dec.data_valid = 1'b1;
+          dec.dop = KN_DOP_READ;
+          dec.fix_tag = 1'b1;
+        end else begin
+          need_ack = 1'b1;
+          dec.ack_reserve = 1'b1;
+          dec.ack_now = 1'b1;
+          dec.ack_resp = KN_RESP_SLVERR;
+          dec.wdb_free = 1'b1;
+        end
+      end else begin
+        dec.count_hit  = hit_any;
+        dec.count_miss = !hit_any;
+        if (mshr_hit && mshr_merging) begin
+          hazard = KN_RPL_MSHR_MERGE;
+        end else if (mshr_hit && (write || atomic) && mshr_no_alloc && !mshr_wr_reserved) begin
+          hazard = KN_RPL_NO_ALLOC_MSHR;
+        end else if (excl_fail) begin
+          // Failed exclusive write: nothing written, nothing cleared
+          need_ack = 1'b1;
+          dec.ack_reserve = 1'b1;
+          dec.ack_now = 1'b1;
+          dec.wdb_free = 1'b1;
+        end else if (mshr_hit) begin
+          // Secondary of a pending miss
+          if (sec_count >= (KN_SEC_W + 1)'(KN_SEC_MAX)) begin
+            hazard = KN_RPL_SEC_FULL;
+          end else begin
+            dec.mshr_append = 1'b1;
+            dec.mshr_idx = mshr_idx;
+            dec.sec_excl = op_i.excl;
+            dec.mon_set = read && op_i.excl;
+            dec.mon_clear = write || atomic;
+            if ((write || atomic) && hit_any && !hit_entry.dirty) begin
+              new_entry[hit_way].dirty = 1'b1;
+              change_we[hit_way] = 1'b1;
+            end
+          end
+        end else if (hit_any) begin
+          if (!no_alloc_hint) begin
+            dec.rrip_we = 1'b1;
+            dec.rrip[hit_way*KN_RRPV_W+:KN_RRPV_W] = '0;
+          end
+          dec.data_valid = 1'b1;
+          if (read) begin
+            need_rsp = 1'b1;
+            dec.rsp_reserve = 1'b1;
+            dec.dop = KN_DOP_READ;
+            dec.excl_ok = op_i.excl;
+            dec.mon_set = op_i.excl;
+            if (stash_clear_bit_i) begin
+              new_entry[hit_way].stash = 1'b0;
+              change_we[hit_way] = 1'b1;
+              dec.stash_dec0 = 1'b1;
+              dec.stash_dec0_part = hit_entry.part;
+            end
+          end else begin
+            need_ack = 1'b1;
+            dec.ack_reserve = 1'b1;
+            dec.mon_clear = 1'b1;
+            new_entry[hit_way].dirty = 1'b1;
+            change_we[hit_way] = !hit_entry.dirty;
+            if (stash_set_bit_i) begin
+              new_entry[hit_way].stash = 1'b1;
+              change_we[hit_way] = 1'b1;
+              dec.stash_inc = 1'b1;
+              dec.stash_inc_part = hit_entry.part;
+            end
+            if (write && op_i.full_line) begin
+              dec.dop = KN_DOP_WRITE_FULL;
+              dec.ack_now = 1'b1;
+              dec.ack_resp = op_i.excl ? KN_RESP_EXOKAY : KN_RESP_OKAY;
+            end else begin
+              dec.dop = KN_DOP_RMW;
+              dec.ack_late = 1'b1;
+              dec.excl_ok = op_i.excl;
+            end
+          end
+        end else if (alloc_wanted && repl_alloc_i) begin
+          // Miss that allocates
+          dec.way = repl_way_i;
+          if (locked[repl_way_i]) begin
+            hazard = KN_RPL_RMW_LOCK;
+          end
+          new_entry[repl_way_i] = '0;
+          new_entry[repl_way_i].valid = 1'b1;
+          new_entry[repl_way_i].tag = tag;
+          new_entry[repl_way_i].part = op_i.part;
+          new_entry[repl_way_i].dirty = write || atomic;
+          new_entry[repl_way_i].stash = stash_i;
+          change_we[repl_way_i] = 1'b1;
+          dec.rrip_we = 1'b1;
+          dec.rrip = repl_rrip_i;
+          dec.occ_inc = 1'b1;
+          dec.occ_inc_part = op_i.part;
+          dec.stash_inc = stash_i;
+          dec.stash_inc_part = op_i.part;
+          dec.occ_dec0 = entry[repl_way_i].valid;
+          dec.occ_dec0_part = entry[repl_way_i].part;
+          dec.stash_dec0 = entry[repl_way_i].valid && entry[repl_way_i].stash;
+          dec.stash_dec0_part = entry[repl_way_i].part;
+          dec.mon_set = read && op_i.excl;
+          dec.mon_clear = write || atomic;
+          if (entry[repl_way_i].valid && entry[repl_way_i].dirty) begin
+            need_mem = 1'b1;
+            dec.mem_alloc = 1'b1;
+            dec.mem_line = {entry[repl_way_i].tag[TAG_W-1:0], set};
+            dec.mem_part = entry[repl_way_i].part;
+            dec.data_valid = 1'b1;
+            dec.dop = KN_DOP_VICTIM;
+            dec.victim = 1'b1;
+          end
+          if (write && op_i.full_line) begin
+            // Full line: no fetch, written over the victim
+            need_ack = 1'b1;
+            dec.ack_reserve = 1'b1;
+            dec.ack_now = 1'b1;
+            dec.ack_resp = op_i.excl ? KN_RESP_EXOKAY : KN_RESP_OKAY;
+            dec.data_valid = 1'b1;
+            dec.dop = KN_DOP_WRITE_FULL;
+          end else begin
+            need_mshr = 1'b1;
+            dec.mshr_alloc = 1'b1;
+            dec.sec_excl = op_i.excl;
+            dec.alloc.line = op_i.line;
+            dec.alloc.way = repl_way_i;
+            dec.alloc.part = op_i.part;
+            dec.alloc.dirty = write || atomic;
+            dec.alloc.stash = stash_i;
+            dec.alloc.fwd = fwd;
+            dec.alloc.fwd_idx = mem_wb_fwd_idx_i;
+            dec.alloc.wait_wb = trk_hit && !fwd;
+            dec.fwd_pin = fwd;
+            dec.fwd_idx = mem_wb_fwd_idx_i;
+          end
+        end else begin
+          // Miss served without allocation, after evicting an own line when
+          // the partition is above its quota or shut out of its mask
+          if (alloc_wanted && repl_evict_i) begin
+            dec.way = repl_way_i;
+            if (locked[repl_way_i]) begin
+              hazard = KN_RPL_RMW_LOCK;
+            end
+            new_entry[repl_way_i] = '0;
+            change_we[repl_way_i] = 1'b1;
+            dec.occ_dec0 = 1'b1;
+            dec.occ_dec0_part = entry[repl_way_i].part;
+            dec.stash_dec0 = entry[repl_way_i].stash;
+            dec.stash_dec0_part = entry[repl_way_i].part;
+            if (entry[repl_way_i].dirty) begin
+              need_mem = 1'b1;
+              dec.mem_alloc = 1'b1;
+              dec.mem_line = {entry[repl_way_i].tag[TAG_W-1:0], set};
+              dec.mem_part = entry[repl_way_i].part;
+              dec.data_valid = 1'b1;
+              dec.dop = KN_DOP_VICTIM;
+              dec.victim = 1'b1;
+            end
+          end
+          dec.mon_set   = read && op_i.excl;
+          dec.mon_clear = write || atomic;
+          if (write) begin
+            // Written around to memory
+            need_mem = 1'b1;
+            need_ack = 1'b1;
+            dec.mem_alloc = 1'b1;
+            dec.mem_line = op_i.line;
+            dec.mem_part = op_i.part;
+            dec.ack_reserve = 1'b1;
+            dec.ack_now = 1'b1;
+            dec.ack_resp = op_i.excl ? KN_RESP_EXOKAY : KN_RESP_OKAY;
+            dec.data_valid = 1'b1;
+            dec.dop = KN_DOP_WRITE_AROUND;
+            dec.victim = 1'b0;
+          end else begin
+            need_mshr = 1'b1;
+            dec.mshr_alloc = 1'b1;
+            dec.sec_excl = op_i.excl;
+            dec.alloc.line = op_i.line;
+            dec.alloc.no_alloc = 1'b1;
+            dec.alloc.part = op_i.part;
+            dec.alloc.fwd = fwd;
+            dec.alloc.fwd_idx = mem_wb_fwd_idx_i;
+            dec.alloc.wait_wb = trk_hit && !fwd;
+            dec.fwd_pin = fwd;
+            dec.fwd_idx = mem_wb_fwd_idx_i;
+            if (atomic) begin
+              need_mem = 1'b1;
+              dec.mem_alloc = 1'b1;
+              dec.mem_line = op_i.line;
+              dec.mem_part = op_i.part;
+              dec.alloc.wr_reserved = 1'b1;
+            end
+          end
+        end
+        dec.miss_token = !hit_any;
+      end
+    end else if (maint_line || (op_i.op inside {KN_OP_SCRUB, KN_OP_ECC_FIX})) begin
+      // Maintenance, scrub and ECC correction
+      if (maint_line && !op_i.by_way && order_replay) begin
+        hazard = KN_RPL_ORDER;
+      end else if (maint_line && !op_i.by_way && mshr_hit) begin
+        hazard = KN_RPL_SET_PENDING;
+      end else if (maint_line && !op_i.by_way && (wb_hit || trk_hit)) begin
+        hazard = KN_RPL_LINE_TRACKED;
+      end else if (op_i.by_way && pending[act_way]) begin
+        if (maint_line) begin
+          hazard = KN_RPL_SET_PENDING;
+        end
+      end else if ((op_i.by_way || hit_any) && act_entry.valid
+                   && !(maint_line && op_i.by_way && !maint_in_scope)) begin
+        if (!maint_line) begin
+          dec.data_valid = 1'b1;
+          dec.dop = (op_i.op == KN_OP_SCRUB) ? KN_DOP_SCRUB : KN_DOP_ECC_FIX;
+        end else begin
+          if (maint_clean && act_entry.dirty) begin
+            need_mem = 1'b1;
+            dec.mem_alloc = 1'b1;
+            dec.mem_line = {act_entry.tag[TAG_W-1:0], set};
+            dec.mem_part = act_entry.part;
+            dec.data_valid = 1'b1;
+            dec.dop = KN_DOP_CLEAN;
+            dec.victim = 1'b1;
+            new_entry[act_way].dirty = 1'b0;
+            change_we[act_way] = 1'b1;
+          end
+          if (maint_inval) begin
+            new_entry[act_way] = '0;
+            change_we[act_way] = 1'b1;
+            dec.occ_dec0 = 1'b1;
+            dec.occ_dec0_part = act_entry.part;
+            dec.stash_dec0 = act_entry.stash;
+            dec.stash_dec0_part = act_entry.part;
+          end
+        end
+      end
+    end else if (op_i.op == KN_OP_FILL_INVAL) begin
+      // Fill error: the pending way goes invalid, never replayed
+      new_entry[op_i.way] = '0;
+      change_we[op_i.way] = 1'b1;
+      dec.occ_dec0 = entry[op_i.way].valid;
+      dec.occ_dec0_part = entry[op_i.way].part;
+      dec.stash_dec0 = entry[op_i.way].valid && entry[op_i.way].stash;
+      dec.stash_dec0_part = entry[op_i.way].part;
+      dec.inval_done = 1'b1;
+      dec.way = op_i.way;
+    end
+
+    // Resources
+    if (hazard == KN_RPL_NONE) begin
+      if (need_mshr && !mshr_avail) begin
+        hazard = KN_RPL_MSHR_FULL;
+      end else if (need_mem && !wb_avail) begin
+        hazard = KN_RPL_WB_FULL;
+      end else if (need_mem && !trk_avail) begin
+        hazard = KN_RPL_MTRK_FULL;
+      end else if ((need_rsp && !rsp_avail) || (need_ack && !ack_avail)) begin
+        hazard = KN_RPL_RSP_FULL;
+      end
+    end
+
+    dec.replay = valid_i && (hazard != KN_RPL_NONE);
+    dec.commit = valid_i && (hazard == KN_RPL_NONE);
+    dec.cause = hazard;
+    dec.maint_commit = dec.commit && (maint_line || (op_i.op == KN_OP_SCRUB));
+    dec.maint_replay = dec.replay && (maint_line || (op_i.op == KN_OP_SCRUB));
+
+    // A replayed operation leaves only its ECC fixes behind
+    if (!dec.commit) begin
+      dec.commit = 1'b0;
+      dec.rrip_we = 1'b0;
+      dec.mshr_alloc = 1'b0;
+      dec.mshr_append = 1'b0;
+      dec.mem_alloc = 1'b0;
+      dec.fwd_pin = 1'b0;
+      dec.rsp_reserve = 1'b0;
+      dec.ack_reserve = 1'b0;
+      dec.ack_now = 1'b0;
+      dec.wdb_free = 1'b0;
+      dec.miss_token = 1'b0;
+      dec.mon_set = 1'b0;
+      dec.mon_clear = 1'b0;
+      dec.occ_inc = 1'b0;
+      dec.occ_dec0 = 1'b0;
+      dec.stash_inc = 1'b0;
+      dec.stash_dec0 = 1'b0;
+      dec.count_hit = 1'b0;
+      dec.count_miss = 1'b0;
+      dec.data_valid = 1'b0;
+      dec.inval_done = 1'b0;
+      dec.maint_commit = 1'b0;
+      new_entry = entry;
+      change_we = '0;
+    end
+    dec.miss_token = dec.miss_token && dec.count_miss;
+
+    // Uncorrectable ways outside pending lines are invalidated, pending ones
+    // repaired, and corrected ways written back, whatever the outcome
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      if (ue_lost[way]) begin
+        new_entry[way] = '0;
+      end
+    end
+    dec.occ_dec1 = valid_i && ue_error && entry[lost_way].valid;
+    dec.occ_dec1_part = entry[lost_way].part;
+    dec.stash_dec1 = valid_i && ue_error && entry[lost_way].valid && entry[lost_way].stash;
+    dec.stash_dec1_part = entry[lost_way].part;
+    dec.err_ce = valid_i ? ce : '0;
+    dec.err_ue = valid_i ? ue : '0;
+
+    // Ways written: changes of a committed operation and ECC fixes
+    dec.tag_we = valid_i ? ((change_we | fix_we) & ~pwr_down_i & ~way_busy_i) : '0;
+  end
+
+  assign fix_we  = ce | ue;
+  assign dec_o   = dec;
+  assign entry_o = new_entry;
+
+endmodule

@@ -1,0 +1,4 @@
+// Bound checkers of the tag pipeline, after rtl/tagpipe.f
+rtl/checkers/kn_tagpipe_chk.sv
+rtl/checkers/kn_repl_chk.sv
+rtl/checkers/kn_tagpipe_binds.sv
