@@ -16,49 +16,49 @@ module kn_mem_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                   tagpipe_mem_wr_alloc_t4_i,
-    input kn_mem_wr_alloc_t       tagpipe_mem_wr_alloc_info_t4_i,
-    input logic [KN_MTRK_W-1:0]   mem_tagpipe_trk_idx_t4_o,
-    input logic                   mshr_mem_req_valid_i,
-    input kn_mshr_req_t           mshr_mem_req_i,
-    input logic                   mem_mshr_req_ready_o,
-    input logic                   mem_data_fill_valid_o,
-    input kn_fill_t               mem_data_fill_o,
-    input logic                   data_mem_fill_ready_i,
-    input logic                   mem_err_valid_o,
-    input kn_err_t                mem_err_o,
-    input logic                   err_mem_ready_i,
-    input logic                   m_axi_awvalid_o,
-    input logic                   m_axi_awready_i,
-    input logic [KN_MEM_ID_W-1:0] m_axi_awid_o,
-    input logic [KN_ADDR_W-1:0]   m_axi_awaddr_o,
-    input logic [7:0]             m_axi_awlen_o,
-    input logic [2:0]             m_axi_awsize_o,
-    input logic [1:0]             m_axi_awburst_o,
-    input logic                   m_axi_wvalid_o,
-    input logic                   m_axi_wready_i,
-    input logic [KN_DATA_W-1:0]   m_axi_wdata_o,
-    input logic [KN_STRB_W-1:0]   m_axi_wstrb_o,
-    input logic                   m_axi_wlast_o,
-    input logic                   m_axi_bvalid_i,
-    input logic                   m_axi_bready_o,
-    input logic [KN_MEM_ID_W-1:0] m_axi_bid_i,
-    input logic                   m_axi_arvalid_o,
-    input logic                   m_axi_arready_i,
-    input logic [KN_MEM_ID_W-1:0] m_axi_arid_o,
-    input logic [KN_ADDR_W-1:0]   m_axi_araddr_o,
-    input logic [7:0]             m_axi_arlen_o,
-    input logic [2:0]             m_axi_arsize_o,
-    input logic [1:0]             m_axi_arburst_o,
-    input logic                   m_axi_rvalid_i,
-    input logic                   m_axi_rready_o,
-    input logic [KN_MEM_ID_W-1:0] m_axi_rid_i,
-    input logic                   m_axi_rlast_i
+    input logic                               tagpipe_mem_wr_alloc_t4_i,
+    input kn_mem_wr_alloc_t                   tagpipe_mem_wr_alloc_info_t4_i,
+    input logic             [  KN_MTRK_W-1:0] mem_tagpipe_trk_idx_t4_o,
+    input logic                               mshr_mem_req_valid_i,
+    input kn_mshr_req_t                       mshr_mem_req_i,
+    input logic                               mem_mshr_req_ready_o,
+    input logic                               mem_data_fill_valid_o,
+    input kn_fill_t                           mem_data_fill_o,
+    input logic                               data_mem_fill_ready_i,
+    input logic                               mem_err_valid_o,
+    input kn_err_t                            mem_err_o,
+    input logic                               err_mem_ready_i,
+    input logic                               m_axi_awvalid_o,
+    input logic                               m_axi_awready_i,
+    input logic             [KN_MEM_ID_W-1:0] m_axi_awid_o,
+    input logic             [  KN_ADDR_W-1:0] m_axi_awaddr_o,
+    input logic             [            7:0] m_axi_awlen_o,
+    input logic             [            2:0] m_axi_awsize_o,
+    input logic             [            1:0] m_axi_awburst_o,
+    input logic                               m_axi_wvalid_o,
+    input logic                               m_axi_wready_i,
+    input logic             [  KN_DATA_W-1:0] m_axi_wdata_o,
+    input logic             [  KN_STRB_W-1:0] m_axi_wstrb_o,
+    input logic                               m_axi_wlast_o,
+    input logic                               m_axi_bvalid_i,
+    input logic                               m_axi_bready_o,
+    input logic             [KN_MEM_ID_W-1:0] m_axi_bid_i,
+    input logic                               m_axi_arvalid_o,
+    input logic                               m_axi_arready_i,
+    input logic             [KN_MEM_ID_W-1:0] m_axi_arid_o,
+    input logic             [  KN_ADDR_W-1:0] m_axi_araddr_o,
+    input logic             [            7:0] m_axi_arlen_o,
+    input logic             [            2:0] m_axi_arsize_o,
+    input logic             [            1:0] m_axi_arburst_o,
+    input logic                               m_axi_rvalid_i,
+    input logic                               m_axi_rready_o,
+    input logic             [KN_MEM_ID_W-1:0] m_axi_rid_i,
+    input logic                               m_axi_rlast_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
+  bit   reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
   logic check_off;
 
@@ -141,8 +141,9 @@ module kn_mem_chk
   /* verilator lint_off SYNCASYNCNET */
   a_no_ready_in_reset :
   // From the second cycle of reset: the first edge is what clears a flop
-  // that starts in reset with no falling edge to trigger it in simulation
-  assert property (@(posedge clk_i) !rst_ni && $past(!rst_ni) |-> !m_axi_rready_o && !m_axi_bready_o)
+  // that starts in reset with no falling edge to trigger it in simulation,
+  // and reset_seen is set by that edge
+  assert property (@(posedge clk_i) !rst_ni && reset_seen |-> !m_axi_rready_o && !m_axi_bready_o)
   else $error("memory port ready during reset");
   /* verilator lint_on SYNCASYNCNET */
 
@@ -208,12 +209,12 @@ module kn_mem_chk
         own_valid_q[m_axi_rid_i] <= 1'b0;
       end
       if (ar_fire) begin
-        rd_out_q[m_axi_arid_o] <= 1'b1;
+        rd_out_q[m_axi_arid_o]  <= 1'b1;
         rd_line_q[m_axi_arid_o] <= ar_line;
       end
       if (read_accept) begin
         own_valid_q[mshr_mem_req_i.idx] <= mshr_mem_req_i.own_trk;
-        own_idx_q[mshr_mem_req_i.idx] <= mshr_mem_req_i.own_trk_idx;
+        own_idx_q[mshr_mem_req_i.idx]   <= mshr_mem_req_i.own_trk_idx;
       end
     end
   end
@@ -240,8 +241,7 @@ module kn_mem_chk
   end
 
   a_write_after_write :
-  assert property (@(posedge clk_i) disable iff (check_off)
-      aw_fire |-> older_q[m_axi_awid_o] == '0)
+  assert property (@(posedge clk_i) disable iff (check_off) aw_fire |-> older_q[m_axi_awid_o] == '0)
   else $error("AW of line %h passes an older write", aw_line);
 
   a_write_after_read :
@@ -250,8 +250,7 @@ module kn_mem_chk
 
   // The memory side keeps to the protocol
   a_b_known_id :
-  assert property (@(posedge clk_i) disable iff (check_off)
-      b_fire |-> aw_out_q[m_axi_bid_i])
+  assert property (@(posedge clk_i) disable iff (check_off) b_fire |-> aw_out_q[m_axi_bid_i])
   else $error("B for an ID with no write outstanding");
 
   a_r_known_id :

@@ -29,42 +29,42 @@ module kn_mshr_chk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                 tagpipe_mshr_alloc_t4_i,
-    input kn_mshr_alloc_t       tagpipe_mshr_alloc_info_t4_i,
-    input logic                 tagpipe_mshr_append_t4_i,
-    input logic [KN_MSHR_W-1:0] tagpipe_mshr_append_idx_t4_i,
-    input logic [KN_MSHR_W-1:0] mshr_tagpipe_alloc_idx_t4_o,
-    input logic [KN_MSHR_W:0]   mshr_tagpipe_free_count_t2_o,
-    input logic                 tagpipe_mshr_inval_done_t4_i,
-    input logic [KN_MSHR_W-1:0] tagpipe_mshr_inval_idx_t4_i,
-    input logic                 mshr_tagpipe_retire_o,
-    input logic [KN_MSHR_W-1:0] mshr_tagpipe_retire_idx_o,
-    input logic                 data_mshr_merge_start_i,
-    input logic [KN_MSHR_W-1:0] data_mshr_merge_idx_i,
-    input logic                 mshr_data_sec_valid_o,
-    input kn_sec_t              mshr_data_sec_o,
-    input logic                 mshr_data_sec_last_o,
-    input logic                 data_mshr_sec_pop_i,
-    input logic                 data_mshr_merge_done_i,
-    input logic                 mshr_ingress_inval_valid_o,
-    input kn_pipe_op_t          mshr_ingress_inval_op_o,
-    input logic                 ingress_mshr_inval_ready_i,
-    input logic                 mem_mshr_fill_i,
-    input logic [KN_MSHR_W-1:0] mem_mshr_fill_idx_i,
-    input logic                 mshr_mem_req_valid_o,
-    input logic                 mem_mshr_req_ready_i,
-    input logic                 mem_mshr_req_blocked_i,
+    input logic                           tagpipe_mshr_alloc_t4_i,
+    input kn_mshr_alloc_t                 tagpipe_mshr_alloc_info_t4_i,
+    input logic                           tagpipe_mshr_append_t4_i,
+    input logic           [KN_MSHR_W-1:0] tagpipe_mshr_append_idx_t4_i,
+    input logic           [KN_MSHR_W-1:0] mshr_tagpipe_alloc_idx_t4_o,
+    input logic           [  KN_MSHR_W:0] mshr_tagpipe_free_count_t2_o,
+    input logic                           tagpipe_mshr_inval_done_t4_i,
+    input logic           [KN_MSHR_W-1:0] tagpipe_mshr_inval_idx_t4_i,
+    input logic                           mshr_tagpipe_retire_o,
+    input logic           [KN_MSHR_W-1:0] mshr_tagpipe_retire_idx_o,
+    input logic                           data_mshr_merge_start_i,
+    input logic           [KN_MSHR_W-1:0] data_mshr_merge_idx_i,
+    input logic                           mshr_data_sec_valid_o,
+    input kn_sec_t                        mshr_data_sec_o,
+    input logic                           mshr_data_sec_last_o,
+    input logic                           data_mshr_sec_pop_i,
+    input logic                           data_mshr_merge_done_i,
+    input logic                           mshr_ingress_inval_valid_o,
+    input kn_pipe_op_t                    mshr_ingress_inval_op_o,
+    input logic                           ingress_mshr_inval_ready_i,
+    input logic                           mem_mshr_fill_i,
+    input logic           [KN_MSHR_W-1:0] mem_mshr_fill_idx_i,
+    input logic                           mshr_mem_req_valid_o,
+    input logic                           mem_mshr_req_ready_i,
+    input logic                           mem_mshr_req_blocked_i,
 
     // Internal state
-    input logic [NUM_ENTRIES-1:0] valid_q,
-    input kn_mshr_alloc_t         record_q[NUM_ENTRIES],
-    input logic [CountW-1:0]      count_q[NUM_ENTRIES],
-    input logic                   merge_active_q
+    input logic           [NUM_ENTRIES-1:0] valid_q,
+    input kn_mshr_alloc_t                   record_q      [NUM_ENTRIES],
+    input logic           [     CountW-1:0] count_q       [NUM_ENTRIES],
+    input logic                             merge_active_q
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   /* verilator lint_off PROCASSINIT */
-  bit reset_seen = 1'b0;
+  bit   reset_seen = 1'b0;
   /* verilator lint_on PROCASSINIT */
   logic check_off;
 
@@ -140,7 +140,9 @@ module kn_mshr_chk
 
   a_free_count :
   assert property (@(posedge clk_i) disable iff (check_off)
-      32'(mshr_tagpipe_free_count_t2_o) == NUM_ENTRIES - $countones(valid_q))
+      32'(mshr_tagpipe_free_count_t2_o) == NUM_ENTRIES - $countones(
+      valid_q
+  ))
   else $error("free count does not match the table");
 
   // Merge port use
@@ -167,7 +169,11 @@ module kn_mshr_chk
   a_element_held :
   assert property (@(posedge clk_i) disable iff (check_off)
       mshr_data_sec_valid_o && !data_mshr_sec_pop_i && !data_mshr_merge_done_i |=>
-      mshr_data_sec_valid_o && $stable(mshr_data_sec_o) && $stable(mshr_data_sec_last_o))
+      mshr_data_sec_valid_o && $stable(
+      mshr_data_sec_o
+  ) && $stable(
+      mshr_data_sec_last_o
+  ))
   else $error("list element changed before its pop");
 
   a_closed_lists :
@@ -248,8 +254,7 @@ module kn_mshr_chk
     end
 
     a_bounded_retirement :
-    assert property (@(posedge clk_i) disable iff (check_off)
-        32'(age_q[i]) <= RETIRE_BOUND)
+    assert property (@(posedge clk_i) disable iff (check_off) 32'(age_q[i]) <= RETIRE_BOUND)
     else $error("MSHR %0d not retired %0d cycles after its fill", i, RETIRE_BOUND);
   end
 

@@ -141,15 +141,15 @@ package kn_pkg;
   // tracker index of a write (low KN_WTRK_W bits). The source port is the
   // lane the header arrives on.
   typedef struct packed {
-    kn_req_kind_e         kind;
-    logic [KN_LINE_W-1:0] line;
-    logic [KN_PART_W-1:0] part;
-    kn_hint_e             hint;
-    logic                 stash;
-    logic                 excl;
-    logic [KN_ID_W-1:0]   axi_id;
+    kn_req_kind_e            kind;
+    logic [KN_LINE_W-1:0]    line;
+    logic [KN_PART_W-1:0]    part;
+    kn_hint_e                hint;
+    logic                    stash;
+    logic                    excl;
+    logic [KN_ID_W-1:0]      axi_id;
     logic [KN_RSP_TAG_W-1:0] tag;
-    kn_amo_t              amo;
+    kn_amo_t                 amo;
   } kn_req_hdr_t;
 
   // Data lane of a write, atomic or stash
@@ -160,17 +160,17 @@ package kn_pkg;
 
   // Response network: slice to dist
   typedef struct packed {
-    logic [KN_PORT_W-1:0]    port;
-    logic [KN_ROB_W-1:0]     slot;
-    kn_resp_e                resp;
-    logic [KN_DATA_W-1:0]    data;
+    logic [KN_PORT_W-1:0] port;
+    logic [KN_ROB_W-1:0]  slot;
+    kn_resp_e             resp;
+    logic [KN_DATA_W-1:0] data;
   } kn_rsp_data_t;
 
   typedef struct packed {
-    logic [KN_PORT_W-1:0]    port;
-    logic [KN_WTRK_W-1:0]    idx;
-    kn_resp_e                resp;
-    logic [KN_BUSER_W-1:0]   amo_data;
+    logic [KN_PORT_W-1:0]  port;
+    logic [KN_WTRK_W-1:0]  idx;
+    kn_resp_e              resp;
+    logic [KN_BUSER_W-1:0] amo_data;
   } kn_rsp_ack_t;
 
   // Tag-pipeline operations
@@ -192,39 +192,39 @@ package kn_pkg;
   // operations with by_way set name a set (in line's low bits) and a way
   // instead of a line address.
   typedef struct packed {
-    kn_op_e               op;
-    logic [KN_PORT_W-1:0] port;
-    logic                 io_port;
-    logic [KN_ID_W-1:0]   axi_id;
+    kn_op_e                  op;
+    logic [KN_PORT_W-1:0]    port;
+    logic                    io_port;
+    logic [KN_ID_W-1:0]      axi_id;
     logic [KN_RSP_TAG_W-1:0] tag;
-    logic [KN_LINE_W-1:0] line;
-    logic [KN_PART_W-1:0] part;
-    kn_hint_e             hint;
-    logic                 stash;
-    logic                 excl;
-    logic                 full_line;
-    logic [KN_WDB_W-1:0]  wdb_idx;
-    kn_amo_t              amo;
-    logic                 by_way;
-    logic [KN_WAY_W-1:0]  way;
-    logic [KN_MSHR_W-1:0] mshr;
-    logic [KN_AGE_W-1:0]  age;
-    logic                 replayed;
+    logic [KN_LINE_W-1:0]    line;
+    logic [KN_PART_W-1:0]    part;
+    kn_hint_e                hint;
+    logic                    stash;
+    logic                    excl;
+    logic                    full_line;
+    logic [KN_WDB_W-1:0]     wdb_idx;
+    kn_amo_t                 amo;
+    logic                    by_way;
+    logic [KN_WAY_W-1:0]     way;
+    logic [KN_MSHR_W-1:0]    mshr;
+    logic [KN_AGE_W-1:0]     age;
+    logic                    replayed;
   } kn_pipe_op_t;
 
   // Replay causes, each woken by an event produced outside the tag pipe
   typedef enum logic [3:0] {
-    KN_RPL_NONE        = 4'd0,
-    KN_RPL_MSHR_FULL   = 4'd1,
-    KN_RPL_SEC_FULL    = 4'd2,
-    KN_RPL_MSHR_MERGE  = 4'd3,
-    KN_RPL_WB_FULL     = 4'd4,
-    KN_RPL_MTRK_FULL   = 4'd5,
-    KN_RPL_RSP_FULL    = 4'd6,
-    KN_RPL_RMW_LOCK    = 4'd7,
-    KN_RPL_SET_PENDING = 4'd8,
-    KN_RPL_LINE_TRACKED = 4'd9,
-    KN_RPL_ORDER       = 4'd10,
+    KN_RPL_NONE          = 4'd0,
+    KN_RPL_MSHR_FULL     = 4'd1,
+    KN_RPL_SEC_FULL      = 4'd2,
+    KN_RPL_MSHR_MERGE    = 4'd3,
+    KN_RPL_WB_FULL       = 4'd4,
+    KN_RPL_MTRK_FULL     = 4'd5,
+    KN_RPL_RSP_FULL      = 4'd6,
+    KN_RPL_RMW_LOCK      = 4'd7,
+    KN_RPL_SET_PENDING   = 4'd8,
+    KN_RPL_LINE_TRACKED  = 4'd9,
+    KN_RPL_ORDER         = 4'd10,
     KN_RPL_NO_ALLOC_MSHR = 4'd11
   } kn_replay_e;
 
@@ -256,14 +256,14 @@ package kn_pkg;
 
   // One requester on an MSHR list, answered by the fill merge in order
   typedef struct packed {
-    kn_op_e               op;
-    logic [KN_PORT_W-1:0] port;
-    logic [KN_ID_W-1:0]   axi_id;
+    kn_op_e                  op;
+    logic [KN_PORT_W-1:0]    port;
+    logic [KN_ID_W-1:0]      axi_id;
     logic [KN_RSP_TAG_W-1:0] tag;
-    logic                 excl;
-    logic                 has_wdb;
-    logic [KN_WDB_W-1:0]  wdb_idx;
-    kn_amo_t              amo;
+    logic                    excl;
+    logic                    has_wdb;
+    logic [KN_WDB_W-1:0]     wdb_idx;
+    kn_amo_t                 amo;
   } kn_sec_t;
 
   // MSHR state as the fill merge reads it
@@ -303,18 +303,18 @@ package kn_pkg;
   // full-line writes over a dirty line). ack_late sends the write
   // acknowledgement after the ECC check of the RMW read.
   typedef struct packed {
-    kn_dop_e              dop;
+    kn_dop_e                 dop;
     logic [KN_SET_W_MAX-1:0] set;
-    logic [KN_WAY_W-1:0]  way;
-    logic [KN_PORT_W-1:0] port;
+    logic [KN_WAY_W-1:0]     way;
+    logic [KN_PORT_W-1:0]    port;
     logic [KN_RSP_TAG_W-1:0] tag;
-    logic                 excl_ok;
-    logic                 victim;
-    logic [KN_WB_W-1:0]   wb_idx;
-    logic [KN_WDB_W-1:0]  wdb_idx;
-    kn_amo_t              amo;
-    logic                 ack_late;
-    logic                 fix_tag;
+    logic                    excl_ok;
+    logic                    victim;
+    logic [KN_WB_W-1:0]      wb_idx;
+    logic [KN_WDB_W-1:0]     wdb_idx;
+    kn_amo_t                 amo;
+    logic                    ack_late;
+    logic                    fix_tag;
   } kn_data_op_t;
 
   // Write-back buffer and memory write allocation from T4
@@ -344,10 +344,10 @@ package kn_pkg;
 
   // Global slice configuration, held static by the register block
   typedef struct packed {
-    logic                  scrub_en;
-    logic [15:0]           scrub_interval;
-    logic [4:0]            maint_share;
-    logic [KN_WAYS-1:0]    way_power;
+    logic               scrub_en;
+    logic [15:0]        scrub_interval;
+    logic [4:0]         maint_share;
+    logic [KN_WAYS-1:0] way_power;
   } kn_slice_cfg_t;
 
   // Maintenance commands
@@ -373,20 +373,20 @@ package kn_pkg;
 
   // ECC error injection into the next tag or data write of a slice
   typedef struct packed {
-    logic        tag;
-    logic        double_bit;
-    logic [9:0]  bit0;
-    logic [9:0]  bit1;
+    logic       tag;
+    logic       double_bit;
+    logic [9:0] bit0;
+    logic [9:0] bit1;
   } kn_inject_t;
 
   // Error events toward the log
   typedef enum logic [2:0] {
-    KN_ERR_DATA_CE  = 3'd0,
-    KN_ERR_DATA_UE  = 3'd1,
-    KN_ERR_TAG_CE   = 3'd2,
-    KN_ERR_TAG_UE   = 3'd3,
-    KN_ERR_MEM_RD   = 3'd4,
-    KN_ERR_MEM_WR   = 3'd5
+    KN_ERR_DATA_CE = 3'd0,
+    KN_ERR_DATA_UE = 3'd1,
+    KN_ERR_TAG_CE  = 3'd2,
+    KN_ERR_TAG_UE  = 3'd3,
+    KN_ERR_MEM_RD  = 3'd4,
+    KN_ERR_MEM_WR  = 3'd5
   } kn_err_kind_e;
 
   // granule names the lowest failing data granule; resp is the response
@@ -425,8 +425,8 @@ package kn_pkg;
 
   // Slice hash: bit i of the slice index is the XOR of every line-address
   // bit j with j mod SLICE_W == i
-  function automatic logic [KN_SLICE_W-1:0] kn_slice_hash(
-      input logic [KN_LINE_W-1:0] line, input int unsigned slice_w);
+  function automatic logic [KN_SLICE_W-1:0] kn_slice_hash(input logic [KN_LINE_W-1:0] line,
+                                                          input int unsigned slice_w);
     logic [KN_SLICE_W-1:0] h;
     h = '0;
     for (int unsigned j = 0; j < KN_LINE_W; j++) begin

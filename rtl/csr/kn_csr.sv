@@ -62,9 +62,9 @@ module kn_csr
     input  logic         [NUM_SLICES-1:0][63:0] slice_csr_stat_data_i,
 
     // Error events
-    input  logic     [NUM_SLICES-1:0]      slice_csr_err_valid_i,
-    input  kn_err_t  [NUM_SLICES-1:0]      slice_csr_err_i,
-    output logic     [NUM_SLICES-1:0]      csr_slice_err_ready_o
+    input  logic    [NUM_SLICES-1:0] slice_csr_err_valid_i,
+    input  kn_err_t [NUM_SLICES-1:0] slice_csr_err_i,
+    output logic    [NUM_SLICES-1:0] csr_slice_err_ready_o
 );
 
   localparam int unsigned SetBits = $clog2(NUM_SETS);
@@ -872,23 +872,23 @@ module kn_csr
       .NUM_SLICES(NUM_SLICES),
       .NUM_SETS  (NUM_SETS)
   ) u_err_log (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .slice_csr_err_valid_i  (slice_csr_err_valid_i),
-      .slice_csr_err_i        (slice_csr_err_i),
-      .csr_slice_err_ready_o  (csr_slice_err_ready_o),
-      .log_pop_i              (wr_err_ctrl && apb_pwdata_i[0]),
-      .log_overflow_clear_i   (wr_log_status && apb_pwdata_i[0]),
-      .count_clear_i          (wr_err_ctrl && apb_pwdata_i[1]),
-      .log_head_o             (log_head),
-      .log_valid_o            (log_valid),
-      .log_count_o            (log_count),
-      .log_overflow_o         (log_overflow),
-      .err_count_o            (err_count),
-      .event_corr_o           (event_corr),
-      .event_uncorr_o         (event_uncorr),
-      .event_mem_o            (event_mem),
-      .event_overflow_o       (event_overflow)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .slice_csr_err_valid_i(slice_csr_err_valid_i),
+      .slice_csr_err_i      (slice_csr_err_i),
+      .csr_slice_err_ready_o(csr_slice_err_ready_o),
+      .log_pop_i            (wr_err_ctrl && apb_pwdata_i[0]),
+      .log_overflow_clear_i (wr_log_status && apb_pwdata_i[0]),
+      .count_clear_i        (wr_err_ctrl && apb_pwdata_i[1]),
+      .log_head_o           (log_head),
+      .log_valid_o          (log_valid),
+      .log_count_o          (log_count),
+      .log_overflow_o       (log_overflow),
+      .err_count_o          (err_count),
+      .event_corr_o         (event_corr),
+      .event_uncorr_o       (event_uncorr),
+      .event_mem_o          (event_mem),
+      .event_overflow_o     (event_overflow)
   );
 
 endmodule

@@ -18,9 +18,9 @@ module kn_csr_err_log
     input logic rst_ni,
 
     // Events from the slices
-    input  logic     [NUM_SLICES-1:0]      slice_csr_err_valid_i,
-    input  kn_err_t  [NUM_SLICES-1:0]      slice_csr_err_i,
-    output logic     [NUM_SLICES-1:0]      csr_slice_err_ready_o,
+    input  logic    [NUM_SLICES-1:0] slice_csr_err_valid_i,
+    input  kn_err_t [NUM_SLICES-1:0] slice_csr_err_i,
+    output logic    [NUM_SLICES-1:0] csr_slice_err_ready_o,
 
     // Software controls
     input logic log_pop_i,

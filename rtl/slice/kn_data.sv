@@ -725,15 +725,15 @@ module kn_data
 
   always_comb begin
     err_event.kind = rd_any_double ? KN_ERR_DATA_UE : KN_ERR_DATA_CE;
-    err_event.set  = rd_q.op.set;
-    err_event.way  = rd_q.op.way;
+    err_event.set = rd_q.op.set;
+    err_event.way = rd_q.op.way;
     err_event.line = '0;
     err_event.granule = '0;
     for (int g = KN_GRANS - 1; g >= 0; g--) begin
       if (rd_single[g] || rd_double[g]) err_event.granule = 3'(g);
     end
     err_event.scrub = (rd_q.dop == KN_DOP_SCRUB);
-    err_event.resp = rd_any_double ? KN_RESP_SLVERR : KN_RESP_OKAY;
+    err_event.resp  = rd_any_double ? KN_RESP_SLVERR : KN_RESP_OKAY;
   end
 
   assign err_push = (rd_any_single || rd_any_double) && !err_full;

@@ -23,18 +23,18 @@ module kn_mem
     input  logic [KN_LINE_W-1:0] tagpipe_mem_line_t2_i,
     output logic                 mem_tagpipe_wb_hit_t2_o,
     output logic                 mem_tagpipe_wb_fwd_t2_o,
-    output logic [KN_WB_W-1:0]   mem_tagpipe_wb_fwd_idx_t2_o,
+    output logic [  KN_WB_W-1:0] mem_tagpipe_wb_fwd_idx_t2_o,
     output logic                 mem_tagpipe_trk_hit_t2_o,
-    output logic [KN_WB_W:0]     mem_tagpipe_wb_free_count_t2_o,
-    output logic [KN_MTRK_W:0]   mem_tagpipe_trk_free_count_t2_o,
+    output logic [    KN_WB_W:0] mem_tagpipe_wb_free_count_t2_o,
+    output logic [  KN_MTRK_W:0] mem_tagpipe_trk_free_count_t2_o,
 
     // Tag-pipe commit in T4
-    input  logic             tagpipe_mem_wr_alloc_t4_i,
-    input  kn_mem_wr_alloc_t tagpipe_mem_wr_alloc_info_t4_i,
-    output logic [KN_WB_W-1:0]   mem_tagpipe_wb_idx_t4_o,
-    output logic [KN_MTRK_W-1:0] mem_tagpipe_trk_idx_t4_o,
-    input  logic             tagpipe_mem_fwd_pin_t4_i,
-    input  logic [KN_WB_W-1:0] tagpipe_mem_fwd_pin_idx_t4_i,
+    input  logic                             tagpipe_mem_wr_alloc_t4_i,
+    input  kn_mem_wr_alloc_t                 tagpipe_mem_wr_alloc_info_t4_i,
+    output logic             [  KN_WB_W-1:0] mem_tagpipe_wb_idx_t4_o,
+    output logic             [KN_MTRK_W-1:0] mem_tagpipe_trk_idx_t4_o,
+    input  logic                             tagpipe_mem_fwd_pin_t4_i,
+    input  logic             [  KN_WB_W-1:0] tagpipe_mem_fwd_pin_idx_t4_i,
 
     // Wake events
     output logic                 mem_tagpipe_fill_o,
@@ -44,8 +44,8 @@ module kn_mem
 
     // Write-back data from kn_data (victim reads, write-arounds and
     // no-allocate merges)
-    input  logic        data_mem_wb_valid_i,
-    input  kn_wb_data_t data_mem_wb_i,
+    input logic        data_mem_wb_valid_i,
+    input kn_wb_data_t data_mem_wb_i,
 
     // Fills toward the fill merge
     output logic     mem_data_fill_valid_o,
@@ -56,35 +56,35 @@ module kn_mem
     output logic                   m_axi_awvalid_o,
     input  logic                   m_axi_awready_i,
     output logic [KN_MEM_ID_W-1:0] m_axi_awid_o,
-    output logic [KN_ADDR_W-1:0]   m_axi_awaddr_o,
-    output logic [7:0]             m_axi_awlen_o,
-    output logic [2:0]             m_axi_awsize_o,
-    output logic [1:0]             m_axi_awburst_o,
-    output logic [3:0]             m_axi_awcache_o,
-    output logic [2:0]             m_axi_awprot_o,
+    output logic [  KN_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [            7:0] m_axi_awlen_o,
+    output logic [            2:0] m_axi_awsize_o,
+    output logic [            1:0] m_axi_awburst_o,
+    output logic [            3:0] m_axi_awcache_o,
+    output logic [            2:0] m_axi_awprot_o,
     output logic                   m_axi_wvalid_o,
     input  logic                   m_axi_wready_i,
-    output logic [KN_DATA_W-1:0]   m_axi_wdata_o,
-    output logic [KN_STRB_W-1:0]   m_axi_wstrb_o,
+    output logic [  KN_DATA_W-1:0] m_axi_wdata_o,
+    output logic [  KN_STRB_W-1:0] m_axi_wstrb_o,
     output logic                   m_axi_wlast_o,
     input  logic                   m_axi_bvalid_i,
     output logic                   m_axi_bready_o,
     input  logic [KN_MEM_ID_W-1:0] m_axi_bid_i,
-    input  logic [1:0]             m_axi_bresp_i,
+    input  logic [            1:0] m_axi_bresp_i,
     output logic                   m_axi_arvalid_o,
     input  logic                   m_axi_arready_i,
     output logic [KN_MEM_ID_W-1:0] m_axi_arid_o,
-    output logic [KN_ADDR_W-1:0]   m_axi_araddr_o,
-    output logic [7:0]             m_axi_arlen_o,
-    output logic [2:0]             m_axi_arsize_o,
-    output logic [1:0]             m_axi_arburst_o,
-    output logic [3:0]             m_axi_arcache_o,
-    output logic [2:0]             m_axi_arprot_o,
+    output logic [  KN_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [            7:0] m_axi_arlen_o,
+    output logic [            2:0] m_axi_arsize_o,
+    output logic [            1:0] m_axi_arburst_o,
+    output logic [            3:0] m_axi_arcache_o,
+    output logic [            2:0] m_axi_arprot_o,
     input  logic                   m_axi_rvalid_i,
     output logic                   m_axi_rready_o,
     input  logic [KN_MEM_ID_W-1:0] m_axi_rid_i,
-    input  logic [KN_DATA_W-1:0]   m_axi_rdata_i,
-    input  logic [1:0]             m_axi_rresp_i,
+    input  logic [  KN_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [            1:0] m_axi_rresp_i,
     // Every read is one beat; the checker looks at RLAST
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                   m_axi_rlast_i,
@@ -94,20 +94,20 @@ module kn_mem
     output logic [KN_MTRK_DEPTH-1:0] mem_maint_trk_busy_o,
 
     // Memory byte counters and write errors
-    input  logic                 csr_stat_req_i,
-    input  kn_stat_req_t         csr_stat_req_info_i,
-    output logic                 mem_csr_stat_valid_o,
-    output logic [63:0]          mem_csr_stat_data_o,
-    output logic                 mem_err_valid_o,
-    output kn_err_t              mem_err_o,
-    input  logic                 err_mem_ready_i,
+    input  logic                csr_stat_req_i,
+    input  kn_stat_req_t        csr_stat_req_info_i,
+    output logic                mem_csr_stat_valid_o,
+    output logic         [63:0] mem_csr_stat_data_o,
+    output logic                mem_err_valid_o,
+    output kn_err_t             mem_err_o,
+    input  logic                err_mem_ready_i,
 
     // Memory read and forward requests from kn_mshr
-    input  logic                 mshr_mem_req_valid_i,
-    input  kn_mshr_req_t         mshr_mem_req_i,
-    output logic                 mem_mshr_req_ready_o,
-    output logic                 mem_mshr_req_blocked_o,
-    output logic [KN_MSHR_W-1:0] mem_mshr_fill_idx_o,
+    input  logic                         mshr_mem_req_valid_i,
+    input  kn_mshr_req_t                 mshr_mem_req_i,
+    output logic                         mem_mshr_req_ready_o,
+    output logic                         mem_mshr_req_blocked_o,
+    output logic         [KN_MSHR_W-1:0] mem_mshr_fill_idx_o,
 
     // Line of the MSHR named by an R beat, for the read error record
     output logic [KN_MSHR_W-1:0] mem_mshr_line_idx_o,
@@ -197,13 +197,13 @@ module kn_mem
       .trk_busy_o      (mem_maint_trk_busy_o)
   );
 
-  assign m_axi_awaddr_o = {awline, KN_OFFS_W'(0)};
-  assign m_axi_awlen_o = 8'd0;
-  assign m_axi_awsize_o = 3'd6;
+  assign m_axi_awaddr_o  = {awline, KN_OFFS_W'(0)};
+  assign m_axi_awlen_o   = 8'd0;
+  assign m_axi_awsize_o  = 3'd6;
   assign m_axi_awburst_o = KN_BURST_INCR;
   assign m_axi_awcache_o = 4'b0011;
-  assign m_axi_awprot_o = 3'b000;
-  assign m_axi_wlast_o = 1'b1;
+  assign m_axi_awprot_o  = 3'b000;
+  assign m_axi_wlast_o   = 1'b1;
 
   // Read requests
   logic read_req;
@@ -253,8 +253,11 @@ module kn_mem
   assign r_offer = ready_en_q && m_axi_rvalid_i && !rd_err_full;
   assign fill_from_fwd = fill_held_q ? fill_held_fwd_q : fwd_valid;
   assign mem_data_fill_valid_o = fill_from_fwd ? fwd_valid : r_offer;
-  assign mem_data_fill_o = fill_from_fwd ? fwd_fill :
-      '{mshr: KN_MSHR_W'(m_axi_rid_i), resp: kn_resp_e'(m_axi_rresp_i), data: m_axi_rdata_i};
+  assign mem_data_fill_o = fill_from_fwd ? fwd_fill : '{
+          mshr: KN_MSHR_W'(m_axi_rid_i),
+          resp: kn_resp_e'(m_axi_rresp_i),
+          data: m_axi_rdata_i
+      };
   assign m_axi_rready_o = ready_en_q && data_mem_fill_ready_i && !fill_from_fwd && !rd_err_full;
   assign fill_fire = mem_data_fill_valid_o && data_mem_fill_ready_i;
   assign fwd_take = fill_fire && fill_from_fwd;
@@ -269,7 +272,7 @@ module kn_mem
     end
   end
 
-  assign mem_tagpipe_fill_o = fill_fire;
+  assign mem_tagpipe_fill_o  = fill_fire;
   assign mem_mshr_fill_idx_o = mem_data_fill_o.mshr;
   assign mem_mshr_line_idx_o = KN_MSHR_W'(m_axi_rid_i);
 

@@ -12,10 +12,10 @@ module kn_mem_stat
     input logic [KN_PART_W-1:0] wr_part_i,
 
     // Status bus
-    input  logic         csr_stat_req_i,
-    input  kn_stat_req_t csr_stat_req_info_i,
-    output logic         stat_valid_o,
-    output logic [63:0]  stat_data_o
+    input  logic                csr_stat_req_i,
+    input  kn_stat_req_t        csr_stat_req_info_i,
+    output logic                stat_valid_o,
+    output logic         [63:0] stat_data_o
 );
 
   // Counted in lines, read as a 48-bit byte count

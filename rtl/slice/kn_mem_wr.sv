@@ -9,7 +9,7 @@
 module kn_mem_wr
   import kn_pkg::*;
 #(
-    parameter int unsigned WB_DEPTH = KN_WB_DEPTH,
+    parameter int unsigned WB_DEPTH  = KN_WB_DEPTH,
     parameter int unsigned TRK_DEPTH = KN_MTRK_DEPTH
 ) (
     input logic clk_i,
@@ -19,21 +19,21 @@ module kn_mem_wr
     input  logic [KN_LINE_W-1:0] line_t2_i,
     output logic                 wb_hit_t2_o,
     output logic                 wb_fwd_t2_o,
-    output logic [KN_WB_W-1:0]   wb_fwd_idx_t2_o,
+    output logic [  KN_WB_W-1:0] wb_fwd_idx_t2_o,
     output logic                 trk_hit_t2_o,
-    output logic [KN_WB_W:0]     wb_free_count_o,
-    output logic [KN_MTRK_W:0]   trk_free_count_o,
+    output logic [    KN_WB_W:0] wb_free_count_o,
+    output logic [  KN_MTRK_W:0] trk_free_count_o,
 
     // Allocation and forward pin in T4
-    input  logic                 alloc_i,
+    input  logic                             alloc_i,
     // The indices in the record repeat wb_idx_o and trk_idx_o
     /* verilator lint_off UNUSEDSIGNAL */
-    input  kn_mem_wr_alloc_t     alloc_info_i,
+    input  kn_mem_wr_alloc_t                 alloc_info_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [KN_WB_W-1:0]   wb_idx_o,
-    output logic [KN_MTRK_W-1:0] trk_idx_o,
-    input  logic                 pin_i,
-    input  logic [KN_WB_W-1:0]   pin_idx_i,
+    output logic             [  KN_WB_W-1:0] wb_idx_o,
+    output logic             [KN_MTRK_W-1:0] trk_idx_o,
+    input  logic                             pin_i,
+    input  logic             [  KN_WB_W-1:0] pin_idx_i,
 
     // Line data into a write-back entry
     input logic        wb_valid_i,
@@ -46,36 +46,36 @@ module kn_mem_wr
     output logic                 check_blocked_o,
 
     // Forward copies
-    input  logic                 fwd_req_i,
-    input  logic [KN_WB_W-1:0]   fwd_wb_idx_i,
-    input  logic [KN_MSHR_W-1:0] fwd_mshr_idx_i,
-    output logic                 fwd_accept_o,
-    output logic                 fwd_valid_o,
-    output kn_fill_t             fwd_fill_o,
-    input  logic                 fwd_take_i,
+    input  logic                     fwd_req_i,
+    input  logic     [  KN_WB_W-1:0] fwd_wb_idx_i,
+    input  logic     [KN_MSHR_W-1:0] fwd_mshr_idx_i,
+    output logic                     fwd_accept_o,
+    output logic                     fwd_valid_o,
+    output kn_fill_t                 fwd_fill_o,
+    input  logic                     fwd_take_i,
 
     // Memory write channels
     output logic                   awvalid_o,
     input  logic                   awready_i,
     output logic [KN_MEM_ID_W-1:0] awid_o,
-    output logic [KN_LINE_W-1:0]   awline_o,
-    output logic [KN_PART_W-1:0]   awpart_o,
+    output logic [  KN_LINE_W-1:0] awline_o,
+    output logic [  KN_PART_W-1:0] awpart_o,
     output logic                   wvalid_o,
     input  logic                   wready_i,
-    output logic [KN_DATA_W-1:0]   wdata_o,
-    output logic [KN_STRB_W-1:0]   wstrb_o,
+    output logic [  KN_DATA_W-1:0] wdata_o,
+    output logic [  KN_STRB_W-1:0] wstrb_o,
     input  logic                   bvalid_i,
     output logic                   bready_o,
     input  logic [KN_MEM_ID_W-1:0] bid_i,
-    input  logic [1:0]             bresp_i,
+    input  logic [            1:0] bresp_i,
     input  logic                   b_enable_i,
 
     // Events
     output logic                     wb_freed_o,
     output logic                     trk_freed_o,
-    output logic [KN_LINE_W-1:0]     trk_freed_line_o,
+    output logic [    KN_LINE_W-1:0] trk_freed_line_o,
     output logic                     b_err_o,
-    output logic [KN_LINE_W-1:0]     b_err_line_o,
+    output logic [    KN_LINE_W-1:0] b_err_line_o,
     output logic [KN_MTRK_DEPTH-1:0] trk_busy_o
 );
 
@@ -140,7 +140,7 @@ module kn_mem_wr
 
   // Free lists
   trk_idx_t trk_alloc_idx;
-  wb_idx_t wb_alloc_idx;
+  wb_idx_t  wb_alloc_idx;
 
   always_comb begin
     for (int e = 0; e < WB_DEPTH; e++) begin
@@ -186,8 +186,8 @@ module kn_mem_wr
   end
 
   assign trk_hit_t2_o = |t2_match;
-  assign wb_hit_t2_o = |(t2_match & ~trk_wsent_q);
-  assign wb_fwd_t2_o = |t2_fwd;
+  assign wb_hit_t2_o  = |(t2_match & ~trk_wsent_q);
+  assign wb_fwd_t2_o  = |t2_fwd;
 
   // Read check
   logic [TRK_DEPTH-1:0] check_match;
@@ -381,18 +381,18 @@ module kn_mem_wr
   );
 
   assign wvalid_o = !w_empty;
-  assign wdata_o = w_head.row.data;
-  assign wstrb_o = w_head.row.strb;
-  assign w_fire = wvalid_o && wready_i;
+  assign wdata_o  = w_head.row.data;
+  assign wstrb_o  = w_head.row.strb;
+  assign w_fire   = wvalid_o && wready_i;
 
   // Tracking table update
   trk_idx_t alloc_trk;
-  wb_idx_t alloc_wb;
+  wb_idx_t  alloc_wb;
   trk_idx_t data_trk;
 
   assign alloc_trk = trk_alloc_idx;
-  assign alloc_wb = wb_alloc_idx;
-  assign data_trk = wb_trk_q[wb_i.wb_idx[WbW-1:0]];
+  assign alloc_wb  = wb_alloc_idx;
+  assign data_trk  = wb_trk_q[wb_i.wb_idx[WbW-1:0]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

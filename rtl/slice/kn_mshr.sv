@@ -21,27 +21,27 @@ module kn_mshr
     input logic rst_ni,
 
     // Tag-pipe lookup in T2
-    input  logic [KN_LINE_W-1:0]  tagpipe_mshr_line_t2_i,
-    output logic                  mshr_tagpipe_hit_t2_o,
-    output logic [KN_MSHR_W-1:0]  mshr_tagpipe_idx_t2_o,
-    output logic                  mshr_tagpipe_no_alloc_t2_o,
-    output logic                  mshr_tagpipe_wr_reserved_t2_o,
-    output logic                  mshr_tagpipe_merging_t2_o,
-    output logic                  mshr_tagpipe_sec_full_t2_o,
-    output logic [KN_SEC_W:0]     mshr_tagpipe_sec_count_t2_o,
-    output logic [KN_WAYS-1:0]    mshr_tagpipe_pending_ways_t2_o,
-    output kn_mshr_alloc_t [KN_WAYS-1:0] mshr_tagpipe_pending_info_t2_o,
-    output logic [KN_MSHR_W:0]    mshr_tagpipe_free_count_t2_o,
+    input  logic           [KN_LINE_W-1:0] tagpipe_mshr_line_t2_i,
+    output logic                           mshr_tagpipe_hit_t2_o,
+    output logic           [KN_MSHR_W-1:0] mshr_tagpipe_idx_t2_o,
+    output logic                           mshr_tagpipe_no_alloc_t2_o,
+    output logic                           mshr_tagpipe_wr_reserved_t2_o,
+    output logic                           mshr_tagpipe_merging_t2_o,
+    output logic                           mshr_tagpipe_sec_full_t2_o,
+    output logic           [   KN_SEC_W:0] mshr_tagpipe_sec_count_t2_o,
+    output logic           [  KN_WAYS-1:0] mshr_tagpipe_pending_ways_t2_o,
+    output kn_mshr_alloc_t [  KN_WAYS-1:0] mshr_tagpipe_pending_info_t2_o,
+    output logic           [  KN_MSHR_W:0] mshr_tagpipe_free_count_t2_o,
 
     // Tag-pipe commit in T4
-    input  logic           tagpipe_mshr_alloc_t4_i,
-    input  kn_mshr_alloc_t tagpipe_mshr_alloc_info_t4_i,
-    input  logic           tagpipe_mshr_append_t4_i,
-    input  logic [KN_MSHR_W-1:0] tagpipe_mshr_append_idx_t4_i,
-    input  kn_sec_t        tagpipe_mshr_sec_t4_i,
-    output logic [KN_MSHR_W-1:0] mshr_tagpipe_alloc_idx_t4_o,
-    input  logic           tagpipe_mshr_inval_done_t4_i,
-    input  logic [KN_MSHR_W-1:0] tagpipe_mshr_inval_idx_t4_i,
+    input  logic                           tagpipe_mshr_alloc_t4_i,
+    input  kn_mshr_alloc_t                 tagpipe_mshr_alloc_info_t4_i,
+    input  logic                           tagpipe_mshr_append_t4_i,
+    input  logic           [KN_MSHR_W-1:0] tagpipe_mshr_append_idx_t4_i,
+    input  kn_sec_t                        tagpipe_mshr_sec_t4_i,
+    output logic           [KN_MSHR_W-1:0] mshr_tagpipe_alloc_idx_t4_o,
+    input  logic                           tagpipe_mshr_inval_done_t4_i,
+    input  logic           [KN_MSHR_W-1:0] tagpipe_mshr_inval_idx_t4_i,
 
     // Retirement event
     output logic                 mshr_tagpipe_retire_o,
@@ -49,15 +49,15 @@ module kn_mshr
     output logic [KN_LINE_W-1:0] mshr_tagpipe_retire_line_o,
 
     // Fill merge in kn_data
-    input  logic                 data_mshr_merge_start_i,
-    input  logic [KN_MSHR_W-1:0] data_mshr_merge_idx_i,
-    output kn_mshr_info_t        mshr_data_info_o,
-    output logic                 mshr_data_sec_valid_o,
-    output kn_sec_t              mshr_data_sec_o,
-    output logic                 mshr_data_sec_last_o,
-    input  logic                 data_mshr_sec_pop_i,
-    input  logic                 data_mshr_merge_done_i,
-    input  logic                 data_mshr_merge_err_i,
+    input  logic                          data_mshr_merge_start_i,
+    input  logic          [KN_MSHR_W-1:0] data_mshr_merge_idx_i,
+    output kn_mshr_info_t                 mshr_data_info_o,
+    output logic                          mshr_data_sec_valid_o,
+    output kn_sec_t                       mshr_data_sec_o,
+    output logic                          mshr_data_sec_last_o,
+    input  logic                          data_mshr_sec_pop_i,
+    input  logic                          data_mshr_merge_done_i,
+    input  logic                          data_mshr_merge_err_i,
 
     // Fill-error invalidation toward ingress
     output logic        mshr_ingress_inval_valid_o,
@@ -138,7 +138,7 @@ module kn_mshr
     end
   end
 
-  assign mshr_tagpipe_alloc_idx_t4_o = KN_MSHR_W'(alloc_idx);
+  assign mshr_tagpipe_alloc_idx_t4_o  = KN_MSHR_W'(alloc_idx);
   assign mshr_tagpipe_free_count_t2_o = free_count_q;
 
   // T2 line and set lookup
@@ -276,8 +276,7 @@ module kn_mshr
       (alloc_d2_q.valid && alloc_d2_q.idx == merge_idx_q);
   assign merge_tail = (merge_pos_q + 1'b1 == merge_count);
 
-  assign mshr_data_sec_valid_o = merge_active_q && merge_fetched_q &&
-      !(merge_tail && merge_holder);
+  assign mshr_data_sec_valid_o = merge_active_q && merge_fetched_q && !(merge_tail && merge_holder);
   assign mshr_data_sec_last_o = merge_tail && !merge_holder;
   assign mshr_data_sec_o = merge_from_bypass_q ? merge_bypass_q : list_rdata;
   assign merge_close = data_mshr_sec_pop_i && mshr_data_sec_last_o;
@@ -286,8 +285,7 @@ module kn_mshr
   // cycle, or from the append of this very cycle, which the RAM would miss.
   always_comb begin
     fetch_pos = merge_pos_q + CountW'(data_mshr_sec_pop_i);
-    fetch_needed = merge_active_q && !merge_close &&
-        (data_mshr_sec_pop_i || !merge_fetched_q);
+    fetch_needed = merge_active_q && !merge_close && (data_mshr_sec_pop_i || !merge_fetched_q);
     fetch_from_ram = fetch_needed && (fetch_pos < merge_count);
     fetch_from_append = fetch_needed && !fetch_from_ram && tagpipe_mshr_append_t4_i &&
         (append_idx == merge_idx_q);
@@ -529,8 +527,8 @@ module kn_mshr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retire_q      <= 1'b0;
-      retire_idx_q  <= '0;
+      retire_q     <= 1'b0;
+      retire_idx_q <= '0;
     end else begin
       retire_q <= retire_now;
       if (retire_now) begin
@@ -552,9 +550,9 @@ module kn_mshr
   // Entry next state
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      valid_d[i] = valid_q[i];
-      state_d[i] = state_q[i];
-      count_d[i] = count_q[i];
+      valid_d[i]   = valid_q[i];
+      state_d[i]   = state_q[i];
+      count_d[i]   = count_q[i];
       dirty_set[i] = 1'b0;
 
       // Request outcome

@@ -99,13 +99,13 @@ module kn_tagpipe
     input logic                 data_tagpipe_rsp_freed_i,
 
     // Maintenance: commit of its operations, way power and tag init
-    output logic               tagpipe_maint_commit_o,
-    output logic               tagpipe_maint_replay_o,
-    input  kn_maint_cmd_t      maint_tagpipe_cmd_i,
-    input  logic [KN_WAYS-1:0] maint_tagpipe_alloc_ways_i,
-    input  logic [KN_WAYS-1:0] maint_tagpipe_pwr_down_i,
-    input  logic [KN_WAYS-1:0] maint_tagpipe_way_init_i,
-    output logic [KN_WAYS-1:0] tagpipe_maint_way_init_done_o,
+    output logic                        tagpipe_maint_commit_o,
+    output logic                        tagpipe_maint_replay_o,
+    input  kn_maint_cmd_t               maint_tagpipe_cmd_i,
+    input  logic          [KN_WAYS-1:0] maint_tagpipe_alloc_ways_i,
+    input  logic          [KN_WAYS-1:0] maint_tagpipe_pwr_down_i,
+    input  logic          [KN_WAYS-1:0] maint_tagpipe_way_init_i,
+    output logic          [KN_WAYS-1:0] tagpipe_maint_way_init_done_o,
 
     // Configuration, injection, monitors and errors
     input  logic                         csr_part_wr_i,

@@ -12,19 +12,19 @@ module kn_tp_decide
     localparam int unsigned TAG_W = KN_LINE_W - SET_W
 ) (
     // Operation in T3 and its T2 results
-    input logic                            valid_i,
-    input kn_pipe_op_t                     op_i,
-    input kn_replay_e                      last_cause_i,
-    input kn_maint_cmd_t                   maint_cmd_i,
-    input kn_tp_entry_t [     KN_WAYS-1:0] entry_i,
-    input logic         [     KN_WAYS-1:0] ce_i,
-    input logic         [     KN_WAYS-1:0] ue_i,
-    input logic         [     KN_WAYS-1:0] hit_i,
-    input logic         [KN_TP_RRIP_W-1:0] rrip_i,
-    input logic                            queue_match_i,
-    input logic                            behind_older_i,
-    input logic                            older_ahead_t4_i,
-    input logic                            older_ahead_t5_i,
+    input logic                             valid_i,
+    input kn_pipe_op_t                      op_i,
+    input kn_replay_e                       last_cause_i,
+    input kn_maint_cmd_t                    maint_cmd_i,
+    input kn_tp_entry_t  [     KN_WAYS-1:0] entry_i,
+    input logic          [     KN_WAYS-1:0] ce_i,
+    input logic          [     KN_WAYS-1:0] ue_i,
+    input logic          [     KN_WAYS-1:0] hit_i,
+    input logic          [KN_TP_RRIP_W-1:0] rrip_i,
+    input logic                             queue_match_i,
+    input logic                             behind_older_i,
+    input logic                             older_ahead_t4_i,
+    input logic                             older_ahead_t5_i,
 
     // Same line and same set as the operations in T4, T5 and T6
     input logic same_line_t4_i,
@@ -353,7 +353,7 @@ module kn_tp_decide
   logic maint_in_scope;
 
   assign maint_way_line = {act_entry.tag[TAG_W-1:0], set};
-  assign maint_offset = maint_way_line - maint_cmd_i.base;
+  assign maint_offset   = maint_way_line - maint_cmd_i.base;
 
   always_comb begin
     unique case (maint_cmd_i.scope)

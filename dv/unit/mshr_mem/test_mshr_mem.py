@@ -4,7 +4,7 @@ import pytest
 
 import kn_sim
 
-SOURCES = kn_sim.read_filelist("rtl/mshr_mem.f") + kn_sim.read_filelist("rtl/mshr_mem_chk.f") + [
+SOURCES = kn_sim.COMMON + kn_sim.read_filelist("rtl/mshr_mem.f") + kn_sim.read_filelist("rtl/mshr_mem_chk.f") + [
     "dv/unit/mshr_mem/kn_mshr_mem_tb.sv"
 ]
 
