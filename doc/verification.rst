@@ -1,0 +1,397 @@
+===============================
+Knighton-LLC verification plan
+===============================
+
+The block is verified at the top level by a cocotb testbench that drives every request port, plays every memory, programs the registers and checks every response against a transaction-level reference model. The model and the tests are written from *Knighton-LLC interface* and the register header alone. Where they disagree with the design, the specification decides which one is fixed.
+
+Testbench
+=========
+
+``dv/top/kn_tb_top.sv`` instantiates ``kn_top`` with its four parameters and breaks the packed port arrays out into flat signals: ``s0_axi_awvalid`` to ``s9_axi_rlast`` for the request ports, ``m0_axi_awvalid`` to ``m15_axi_rlast`` for the memory ports and ``apb_*`` for the register port. Ports beyond ``NUM_PORTS`` or ``NUM_SLICES`` are tied off. The wrapper also gives one handshake vector per channel (``mon_s_ar_fire`` and so on), so the monitor reads one signal per channel and cycle.
+
+The Python side lives in ``dv/top``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - file
+     - contents
+   * - ``env.py``
+     - ``KnTb``: clock, reset, bus models, the bus monitor that feeds the model, the watchdog and the end-of-test checks
+   * - ``ports.py``
+     - request-port driver on cocotbext-axi's AW, W and AR sources, with random RREADY and BREADY
+   * - ``memory.py``
+     - ``KnMemory``, an ``AxiRam`` with pipelined read and write engines, programmable latency and jitter, random gaps on every channel, held AW or W, and SLVERR or DECERR per line
+   * - ``regs.py``
+     - register access by header name, offsets and fields parsed from ``sw/kn_llc_regs.h``
+   * - ``coverage.py``
+     - cocotb-coverage cover points
+   * - ``runner.py``
+     - builds ``kn_tb_top`` from ``rtl/kn_top.f``, ``rtl/kn_checkers.f`` and the wrapper through ``dv/kn_sim.py``
+   * - ``cocotb_*.py``, ``test_*.py``
+     - cocotb tests and the pytest functions that run them
+
+Request ports are driven with cocotbext-axi's channel sources rather than its ``AxiMaster``, because ``AxiMaster`` builds its own bursts from a byte range: it cannot send sparse strobes, and it places WRAP data on the wrong lanes when the wrap block is smaller than the bus. ``smoke_axi_master`` runs the stock ``AxiMaster`` on every port for INCR traffic, so the block is also seen working with it. The memories are ``AxiRam`` objects whose read and write engines are replaced, on the same channel objects and backing store, by engines that accept every address at once and answer each one when its latency has passed. A read latency of 80 means the R handshake can happen 80 edges after the AR handshake, and the miss tests check that the memory answered in exactly that time. Lines that were never written hold a pattern made from the seed and the line address, so a read of untouched memory is checked too.
+
+Every test builds with assertions on and from random initial state (``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``), runs on a fixed seed, and starts with a reset followed by the ``NUM_SETS`` + 64 cycles of initialization. Most tests run on the layout build (2 ports, 2 slices, 256 sets), and the tests that need many ports run on the full size.
+
+What every test checks
+----------------------
+
+The monitor samples every handshake at the clock edge and reports it to the model with its cycle number, so every response is checked as it arrives:
+
+* every R beat and B response belongs to the oldest outstanding request of its ID on its port, beats of different bursts never interleave, RLAST closes each burst at its length, and a B never comes before the last W of its burst,
+* RRESP, BRESP and BUSER are among the responses the specification allows for that request,
+* every R beat carries the whole line of its address, and each byte is a value the line could hold (see Free ordering),
+* no W beat is accepted before its AW,
+* every memory request is a single-beat, line-aligned INCR of 64 bytes to a line of its own slice, with IDs and lines unique among the port's outstanding transactions,
+* the watchdog fails the test when requests are outstanding and no handshake happens for 4,000 cycles (20,000 in the long runs).
+
+At the end the test waits until every request is answered, starts a clean of all lines through MAINT_CMD, waits for it, and compares every line that the memories hold with the model. Bytes of granules with an uncorrectable error are left out, as the specification says. A memory line that no request wrote must still hold its pattern. ``KN_TB_CLEAN_ALL=0`` leaves the clean and the compare out for builds without maintenance commands. The test then logs that the compare did not run and records ``not run`` in ``build/<test>/checks.json``.
+
+Reference model
+===============
+
+``dv/model`` is a pure Python package with no simulator dependency, and ``dv/model/test_model.py`` tests it with pytest alone. It takes the handshakes of the request ports (``ar``, ``r``, ``aw``, ``w``, ``b``) with their cycle numbers and raises ``ModelError`` on the first response that no allowed order explains.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - module
+     - contents
+   * - ``config.py``
+     - configurations, the slice hash, set and tag, and helpers that find lines of one set of one slice
+   * - ``axi.py``
+     - AxUSER fields, beat addresses of INCR and WRAP bursts, the split into line requests (one per run of beats in one line), and the requests answered at the port
+   * - ``store.py``
+     - the byte memory with its allowed values under free ordering
+   * - ``llc.py``
+     - per-port and per-ID response order, responses, ECC outcomes, memory errors and the atomic results
+   * - ``exclusive.py``
+     - the exclusive monitors of every slice as timed events
+   * - ``atomic.py``
+     - the atomic ALU
+   * - ``quota.py``
+     - partition accounting checks on monitor samples
+   * - ``memport.py``
+     - the rules of the memory ports
+
+Allocation and replacement only change timing, so the model keeps no tags and its read data never depends on them. The one thing it tracks about the cache is whether a line could be in it. A line that no allocating request has touched since reset is certainly missing, so a memory read error on it must reach the requester. Once some request could have allocated it, both the hit and the error are allowed.
+
+Free ordering
+-------------
+
+Requests of different ports, and of different IDs of one port, are not ordered against each other while they overlap in time, so the model checks reads against the set of values each byte may hold. Each write line request becomes a record with its issue time (AW handshake) and its completion time (B handshake). A read line request issued at cycle ``i`` whose beat is sampled at cycle ``s`` may return the byte of a write ``w`` when both of these hold:
+
+* ``w`` was issued no later than ``s``, so it could be ordered before the read,
+* no other performed write ``x`` to that byte lies certainly between ``w`` and the read, where "certainly" means that ``x`` took effect before ``i`` and is certainly after ``w``.
+
+A write ``x`` took effect before ``i`` when its B came before ``i``, or when an earlier read already returned its value. ``x`` is certainly after ``w`` when ``x`` was issued after ``w`` took effect, when both come from one port (one port's writes to a line take effect in AW order, whatever their IDs), or when a read saw ``x`` while ``w`` was already certainly in place. The value memory had before any write counts as a write that took effect at the start.
+
+For example, two ports write 0x11 and 0x22 to one byte and their B responses come back before a read is issued. Either value may come back. Once a read has returned 0x22, every later read must return 0x22 too, because the read has shown that 0x22 was written last.
+
+Three more rules make the check sharper. Each line request is applied as one step, so a read that shows one byte that only write ``w`` explains must not show, in another byte of ``w``, a value that only writes certainly older than ``w`` explain. All beats of one read line request carry the same line. A write whose value is not known yet (an atomic or an exclusive write before its B, whose outcome decides what is stored) defers the check of every read that could see it until its B arrives, and the end of the test fails if any check still waits. Writes that may be lost in memory, because memory answered an error, never count as certainly in place, so every value ever written to that line stays allowed.
+
+Records that no later read can see are dropped as the run goes on, which keeps long runs fast. A record is dropped only when every byte of it is overwritten by writes that completed after it did and before the oldest outstanding read was issued, so dropping never makes the check stricter.
+
+Outcomes
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case
+     - model
+   * - FIXED, more than 4 beats, AxSIZE 7, WRAP of 3 beats, unaligned WRAP
+     - SLVERR on ARLEN+1 beats with zero data; SLVERR B, nothing written
+   * - malformed atomic
+     - SLVERR, BUSER 0, nothing written
+   * - atomic
+     - the old value in BUSER is checked like a read sample at the B; the new value is the ALU result of that old value and becomes a write
+   * - exclusive read in one line
+     - EXOKAY on every beat; sets the monitor of (port, ARID) in the line's slice
+   * - exclusive write
+     - EXOKAY and written, or OKAY and not written; the monitor history decides which outcomes are allowed, and an outcome that depends on the order of overlapping requests allows both
+   * - exclusive access across two lines
+     - OKAY, no monitor, nothing written
+   * - double-bit data error in a line
+     - SLVERR on every beat of that line; a partial write into the granule gets SLVERR and stores its bytes; a write covering the granule heals it; an atomic on it gets SLVERR
+   * - single-bit data error
+     - no visible effect; counted
+   * - memory read error on a line
+     - the memory's response for reads, atomics and fetching partial writes of a line that is certainly missing; the writes are dropped; either outcome once the line could be cached
+   * - memory write error on a line
+     - OKAY at the port; every value ever written to the line stays allowed
+   * - reset
+     - every transaction in flight is abandoned and the model restarts from the memories' content
+   * - invalidation and eviction of an uncorrectable granule
+     - the affected bytes restart from the memories' content
+
+Partition accounting
+--------------------
+
+``QuotaChecker`` checks monitor samples. Occupancy never exceeds the capacity quota, except after the quota is lowered, when it may never grow while it is above the quota. Occupancy of a partition in a slice is at most the number of distinct lines that its requests could have allocated there. After traffic stops, MON_HITS plus MON_MISSES equals the line requests of the partition that the model counted, and the memory byte counter of a slice that only one partition used equals 64 times the handshakes on its memory port.
+
+Tests
+=====
+
+Test names are the pytest functions in ``dv/top``. Each runs one cocotb test of the same name (without ``test_``) on the configuration given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - test
+     - build
+     - checks
+   * - ``test_smoke_every_port_every_slice``
+     - layout, full
+     - a write and a read from every port to every slice, data read back on another port
+   * - ``test_first_cycle_after_reset``
+     - layout, full
+     - a write, a read and an APB read presented during initialization wait for it, no memory request before it ends, initialization within ``NUM_SETS`` + 64 cycles; a second reset with writes in flight and the same again
+   * - ``test_smoke_axi_master``
+     - layout
+     - the stock ``AxiMaster`` on every port, unaligned INCR writes and reads to every slice
+   * - ``test_smoke_registers``
+     - layout
+     - ID, VERSION, CONFIG, STATUS and partition reset values from the header, PSLVERR on a write to a read-only register, a misaligned address and an unmapped offset
+   * - ``test_bursts[bursts_every_shape]``
+     - layout
+     - INCR of 1 to 4 beats and WRAP of 1, 2 and 4 beats at every AxSIZE, aligned and unaligned starts, random strobes, written and read back on another port
+   * - ``test_bursts[bursts_strobes]``
+     - layout
+     - empty, full, sparse and single-byte strobes, strobes outside the active bytes, strobes that change by beat
+   * - ``test_bursts[bursts_same_id_across_slices]``
+     - layout
+     - one ID streaming reads and writes over every slice with memory jitter and some hits, in order
+   * - ``test_bursts_same_id_across_slices_full``
+     - full
+     - the same over 16 slices
+   * - ``test_bursts[bursts_wrap_split_behind_read]``
+     - layout
+     - a WRAP burst whose two lines are in two slices, behind a same-ID read miss, at spacings 0 to 5; completion order checked
+   * - ``test_bursts[bursts_port_errors]``
+     - layout
+     - FIXED, 5 to 256 beats, AxSIZE 7, WRAP of 3 beats and unaligned WRAP: SLVERR, right beat count, zero data, nothing written
+   * - ``test_random_hot_lines_full``, ``test_random_hot_lines_layout``
+     - full, layout
+     - 4,500 random bursts of every shape, hint and partition from every port to 24 hot lines, without and with random backpressure on every channel and memory jitter
+   * - ``test_random_long_layout``
+     - layout
+     - 20,000 random bursts over more lines than the sets hold, memory latency changed between 10 and 200 cycles
+   * - ``test_errors[errors_memory_read]``
+     - layout
+     - SLVERR and DECERR fills: read miss, no-allocate read, partial write, a full-line write that needs no fill, many requesters of one failing fill
+   * - ``test_errors[errors_memory_write]``
+     - layout
+     - refused write-arounds and write-backs are OKAY at the port
+   * - ``test_errors[errors_reset_mid_traffic]``
+     - layout
+     - reset at three points of random traffic with backpressure, then traffic again
+   * - ``test_errors[errors_reset_during_init]``
+     - layout
+     - reset while the tags are being initialized, then traffic
+   * - ``test_errors_memory_read_logged``, ``test_errors_memory_write_logged``
+     - layout
+     - as above, with ERR_CNT_MEM_READ, ERR_CNT_MEM_WRITE, IRQ_STATUS.MEM_ERR and the error log record
+   * - ``test_read_miss_of_dirty_victim_in_writeback``
+     - layout
+     - dirty lines evicted while the memory holds AW and W, then read back while their write-backs wait
+   * - ``test_rmw_then_evict``
+     - layout
+     - design review case 3: a one-way partition, partial write hit to a dirty line, then an evicting miss at spacings 0 to 5
+   * - ``test_read_of_evicted_line_during_w``
+     - layout
+     - design review case 5 at the ports: reads of freshly evicted lines at 24 spacings with random W backpressure
+   * - ``test_partial_writearound_read``
+     - layout
+     - design review case 7: two partial I/O write-arounds to one line, then a read inside their 200-cycle write window
+   * - ``test_fill_error_full_secondaries``
+     - layout
+     - design review case 8: 14 requests to a line whose fill fails (SLVERR, then DECERR), all answered with the error
+   * - ``test_write_miss_fill_error``
+     - layout
+     - design review case 9: a partial write miss with a failing fill while its port issues 100 more writes on the same IDs; one B each, in order
+   * - ``test_two_slices_one_port``, ``test_two_slices_one_port_full``
+     - layout, full
+     - design review case 15: one port interleaves misses to one slice with hits to another
+   * - ``test_exclusive_pairs``
+     - layout
+     - pairs pass, a passing write clears its own monitor, another port's write clears it, exclusives across lines, the least recently set of 65 monitors is replaced
+   * - ``test_exclusive_race``
+     - layout
+     - design review case 4: exclusive writes of two ports to one line at spacings 0 to 5, exactly one EXOKAY
+   * - ``test_atomics_every_operation``
+     - layout
+     - every opcode at both operand sizes, INCR and WRAP, CAS that swaps and that does not, the CAS example of the specification
+   * - ``test_atomics_racing_adds``
+     - layout
+     - 50 ADDs from every port to one doubleword: distinct old values and the final sum
+   * - ``test_atomics_malformed``
+     - layout
+     - opcodes 11 and 15, AWLEN 1, FIXED, wrong AWSIZE, misaligned, AWLOCK
+   * - ``test_atomics_and_exclusives_racing_range_flush``
+     - layout
+     - atomics and exclusive pairs on a line while clean-and-invalidate by range runs on it
+   * - ``test_stash_allocation_and_quota``
+     - layout
+     - full-line stash reads no memory, partial stash fetches once, stash occupancy, core read hit clears the stash bit, over the stash quota the stash is written around
+   * - ``test_stash_to_pending_miss_with_secondaries``
+     - layout
+     - a stash joining a pending miss with five merged writes
+   * - ``test_partition_quota_and_counters``
+     - layout
+     - occupancy sampled under traffic against the quota, lowered quota, hit and miss counters and memory bytes
+   * - ``test_quota_back_to_back``
+     - layout
+     - design review case 14: back-to-back misses of one partition at its quota from every port
+   * - ``test_quota_shrink_mask_move``
+     - layout
+     - second review case 3: occupancy reaches a lowered quota after the mask moves
+   * - ``test_partition_mask_shrunk_under_traffic``
+     - layout
+     - way masks shrunk during random traffic, lines left in forbidden ways
+   * - ``test_regulator_isolation``
+     - layout
+     - design review case 6: misses of a regulated partition stay within BURST + RATE x T / 256 + 16 while another partition's hits keep flowing
+   * - ``test_partition_isolation``
+     - layout
+     - the isolation target, figure ``isolation_hit_rate_drop_points``
+   * - ``test_partial_write_uncorrectable``
+     - layout
+     - second review case 5 and ECC_INJECT: single-bit error corrected and counted, double-bit error gives SLVERR on every beat, partial write SLVERR, covering write heals
+   * - ``test_evicted_uncorrectable_granule``
+     - layout
+     - design review case 7: eviction of a line with an uncorrectable granule keeps the memory's old bytes there
+   * - ``test_tag_double_pending``
+     - layout
+     - design review case 11: double-bit tag error in a pending way, secondaries still served
+   * - ``test_tag_single_hit_way_during_fill``
+     - layout
+     - single-bit tag error on the hit way while a fill targets the set
+   * - ``test_ecc_scrubber_corrects``
+     - layout
+     - the scrubber finds and logs an injected single-bit error
+   * - ``test_clean_with_backpressure``
+     - layout
+     - design review case 10: clean by range with the memories holding AW and W, memory compared right after completion
+   * - ``test_maint_invalidate_drops_dirty_lines``
+     - layout
+     - invalidate by partition discards dirty data and empties the partition
+   * - ``test_maint_under_traffic``
+     - layout
+     - clean and clean-and-invalidate by all, partition and range during random traffic
+   * - ``test_power_down_under_traffic``
+     - layout
+     - ways powered down and up during random traffic, POWER_DONE
+
+Invariants
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - invariant
+     - where it is checked
+   * - every read returns a value the specification allows for each byte
+     - model, every R beat of every test
+   * - responses leave in request order per AXI ID, none lost or duplicated
+     - model, every R and B; ``finish`` fails on anything outstanding
+   * - a line lives in one slice, and after a full clean memory equals the model
+     - memory-port checker on every memory request; memory compare at the end of every test
+   * - at most one memory transaction per line, single-beat whole-line transfers
+     - memory-port checker
+   * - occupancy never exceeds the quota after an allocation, and never exceeds what the partition could have allocated
+     - ``QuotaChecker`` in the partition tests
+   * - no port accepts anything before initialization ends, and initialization ends in time
+     - ``test_first_cycle_after_reset``
+   * - progress
+     - watchdog in every test
+
+Occupancy against the tag contents cannot be seen from the ports. It belongs to the bound checkers.
+
+Cover points
+============
+
+The bus monitor samples these for every request and response. Each test writes its database to ``build/<test>/coverage_<test>.yml`` and its percentages to ``build/<test>/checks.json``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - cover point
+     - bins
+   * - ``top.request.kind``, ``.length``, ``.size``, ``.burst``
+     - read and write; 1 to 4 beats and longer; AxSIZE 0 to 6; FIXED, INCR, WRAP
+   * - ``top.request.shape``
+     - cross of burst, length and size
+   * - ``top.request.unaligned``, ``.line_requests``
+     - start aligned or not; 0 (answered at the port) to 4 line requests
+   * - ``top.request.port``, ``.slice``
+     - every port, every slice
+   * - ``top.request.hint``, ``.exclusive``, ``.stash``, ``.atomic``
+     - the four hints; locked or not; stash or not; every atomic opcode including malformed ones
+   * - ``top.read.resp``, ``top.write.resp``
+     - OKAY, EXOKAY, SLVERR, DECERR at the request ports
+   * - ``top.memory.read_resp``, ``.write_resp``, ``.strobes``
+     - memory responses; full, partial and empty write strobes
+   * - ``top.id.outstanding``
+     - 1 to 8 or more reads outstanding on one ID
+
+Performance
+===========
+
+The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation``) with the rest of the top-level tests under ``make test``, or alone with ``pytest -m top dv/top/test_perf.py``. Each prints its figure and writes it to ``build/<test>/figures.json``. A missed target fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 16 20
+
+   * - test
+     - measurement
+     - target
+     - result
+   * - ``test_read_hits``
+     - random read hits to one slice, one offered per cycle, lines returned per cycle over 20,000 cycles
+     - at least 0.95
+     - not run yet
+   * - ``test_hit_mix_strobed``
+     - the same with two reads to one write, half of the writes strobed, from one writing port
+     - at least 0.85
+     - not run yet
+   * - ``test_full_line_write_stream``
+     - one port writing whole lines to one slice
+     - at least 0.5
+     - not run yet
+   * - ``test_miss_stream_clean``
+     - read misses to one slice, every victim clean, memory 80 cycles, lines per cycle
+     - at least 0.70
+     - not run yet
+   * - ``test_miss_stream_clean_with_hits``
+     - the same with a hit to the same slice and port every fourth miss
+     - at least 0.70
+     - not run yet
+   * - ``test_miss_stream_dirty``
+     - read misses to one slice, every victim dirty, memory 80 cycles
+     - at least 0.50
+     - not run yet
+   * - ``test_hit_latency``
+     - unloaded read hit, AR handshake to first R beat, worst port and slice
+     - at most 14 cycles
+     - not run yet
+   * - ``test_partition_isolation``
+     - hit-rate drop of an 8-way partition at 75% of its ways while another partition streams misses
+     - at most 2 points
+     - not run yet
+
+The miss streams first fill the slice with resident lines (clean or dirty) and then read new lines with the retain hint, which inserts them at RRPV 0, so every victim of the stream is a resident line.
+
+Status
+======
+
+The model self-tests (``pytest dv/model``) run and pass. The top-level tests have not run against ``kn_top``, since the top level does not build yet; until ``rtl/kn_top.f`` and ``rtl/kn_checkers.f`` exist, each of them fails with a message that says so. The testbench itself was brought up against a throwaway behavioural stand-in of the ports, so the wrapper, the bus models, the monitor and the model work together, but no result of that run says anything about the design. The tests of features that are not built yet are marked as expected failures with the feature named. No figure has been measured, the cover points have not been collected on the design, and the tests of the unit-level design review cases (1, 2, 5 and the second review's 1 and 2) belong to the unit testbenches and are not written here.

@@ -1,0 +1,95 @@
+"""Exclusive monitors: which outcomes an exclusive write may have."""
+
+from dataclasses import dataclass
+
+from .config import MONITORS_PER_SLICE
+
+
+@dataclass(eq=False)
+class MonitorSet:
+    key: tuple
+    line: int
+    issue: float
+    complete: float = None
+
+
+@dataclass(eq=False)
+class MonitorClear:
+    line: int
+    issue: float
+    complete: float = None
+    certain: bool = True
+
+
+class ExclusiveMonitors:
+    """Monitor history of the slices, kept as timed events.
+
+    A monitor is keyed by (port, AXI ID) in each slice and names one line; an
+    exclusive read replaces the key's line.  Any write, atomic or stash that
+    reaches the line clears every monitor on it.  Events that overlap in time
+    have a free order, so an exclusive write gets a set of allowed outcomes.
+    """
+
+    def __init__(self, slice_of):
+        self.slice_of = slice_of
+        self.sets = {}
+        self.clears = {}
+
+    def read(self, port, axid, line, issue):
+        slice_index = self.slice_of(line << 6)
+        event = MonitorSet((port, axid), line, issue)
+        self.sets.setdefault(slice_index, []).append(event)
+        return event
+
+    def clear(self, line, issue, certain=True):
+        event = MonitorClear(line, issue, certain=certain)
+        self.clears.setdefault(line, []).append(event)
+        return event
+
+    def outcomes(self, port, axid, line, issue, complete, exclude=None):
+        """Return (may_pass, may_fail) for an exclusive write of `line`."""
+        slice_index = self.slice_of(line << 6)
+        key = (port, axid)
+        events = self.sets.get(slice_index, [])
+        may_pass = False
+        must_pass = False
+        for arm in events:
+            if arm.key != key or arm.line != line or arm.issue > complete:
+                continue
+            arm_done = arm.complete if arm.complete is not None else complete
+            killed = False
+            maybe_killed = False
+            for clear in self.clears.get(line, []):
+                if clear is exclude:
+                    continue
+                clear_done = clear.complete if clear.complete is not None else complete
+                if clear.issue > complete or clear_done < arm.issue:
+                    continue
+                if clear.certain and clear.issue > arm_done and clear_done < issue:
+                    killed = True
+                else:
+                    maybe_killed = True
+            for other in events:
+                if other.key != key or other.line == line or other.issue > complete:
+                    continue
+                other_done = other.complete if other.complete is not None else complete
+                if other_done < arm.issue:
+                    continue
+                if other.issue > arm_done and other_done < issue:
+                    killed = True
+                else:
+                    maybe_killed = True
+            newer = {
+                other.key
+                for other in events
+                if other.key != key and other.issue <= complete
+                and (other.complete if other.complete is not None else complete) >= arm.issue
+            }
+            if len(newer) >= MONITORS_PER_SLICE:
+                maybe_killed = True
+            if killed:
+                continue
+            may_pass = True
+            if not maybe_killed and arm_done < issue:
+                must_pass = True
+        return may_pass, not must_pass

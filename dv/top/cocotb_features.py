@@ -1,0 +1,637 @@
+"""Exclusives, atomics, stashing, partitions, ECC, maintenance and way power."""
+
+import cocotb
+
+from model import AtomicOp, Burst, Resp, user
+from top.cocotb_corner import _evict_set
+from top.cocotb_random import backpressure, hot_lines, random_traffic
+from top.env import KnTb
+from top.memory import Timing
+from top.stimulus import FULL, lines_of_slice, random_line, same_set
+
+
+def atomic_beat(addr, nbytes, operand, compare=None):
+    lane = addr % 64
+    if compare is None:
+        return operand << (8 * lane)
+    return (compare << (8 * lane)) | (operand << (8 * (lane + nbytes)))
+
+
+async def atomic(port, addr, op, size, operand, compare=None, awid=0, partition=0, length=0,
+                 burst=Burst.INCR, lock=0):
+    nbytes = (1 << size) // 2 if op == AtomicOp.CAS else 1 << size
+    data = atomic_beat(addr, nbytes, operand & ((1 << 8 * nbytes) - 1),
+                       None if compare is None else compare & ((1 << 8 * nbytes) - 1))
+    beats = [(data, 0)] * (length + 1)
+    return await port.write(addr, beats, length=length, size=size, burst=burst, lock=lock,
+                            awid=awid, user=user(partition=partition, atomic=op))
+
+
+# Exclusives
+
+
+@cocotb.test()
+async def exclusive_pairs(dut):
+    tb = KnTb(dut)
+    await tb.start()
+    rng = tb.rng
+    port, other = tb.ports[0], tb.ports[1]
+    addr = lines_of_slice(tb.cfg, 0, 1, start=0x11_0000_0000)[0]
+    read = await port.read(addr, lock=1, arid=4)
+    assert read.resp == [Resp.EXOKAY]
+    write = await port.write_line(addr, random_line(rng), lock=1, awid=4)
+    assert write.resp == [Resp.EXOKAY]
+    again = await port.write_line(addr, random_line(rng), lock=1, awid=4)
+    assert again.resp == [Resp.OKAY], "the passing write cleared its own monitor"
+    await port.read(addr, lock=1, arid=4)
+    await other.write_line(addr, random_line(rng), strb=1)
+    cleared = await port.write_line(addr, random_line(rng), lock=1, awid=4)
+    assert cleared.resp == [Resp.OKAY], "a write from another port clears the monitor"
+    # Spanning two lines: a normal access, OKAY, no write
+    span = await port.read(addr + 32, length=1, lock=1, arid=5)
+    assert span.resp == [Resp.OKAY, Resp.OKAY]
+    await port.write(addr + 32, [(rng.getrandbits(512), FULL)] * 2, length=1, lock=1, awid=5)
+    # 64 newer monitors in the slice replace the oldest
+    lines = lines_of_slice(tb.cfg, 0, 65, start=0x12_0000_0000)
+    for index, line in enumerate(lines):
+        await port.read(line, lock=1, arid=100 + index)
+    lost = await port.write_line(lines[0], random_line(rng), lock=1, awid=100)
+    assert lost.resp == [Resp.OKAY], "the least recently set monitor was replaced"
+    kept = await port.write_line(lines[64], random_line(rng), lock=1, awid=164)
+    assert kept.resp == [Resp.EXOKAY]
+    await tb.finish()
+
+
+@cocotb.test()
+async def exclusive_race(dut):
+    """Design review case 4: two exclusive writes to one line at spacings 0 to 5."""
+    tb = KnTb(dut)
+    await tb.start()
+    rng = tb.rng
+    first, second = tb.ports[0], tb.ports[1]
+    for spacing in range(6):
+        addr = lines_of_slice(tb.cfg, 1, 6, start=0x13_0000_0000)[spacing]
+        await first.read(addr, lock=1, arid=1)
+        await second.read(addr, lock=1, arid=1)
+        one = first.write_line_nowait(addr, random_line(rng), lock=1, awid=1)
+        await tb.cycles(spacing)
+        two = second.write_line_nowait(addr, random_line(rng), lock=1, awid=1)
+        await one.wait()
+        await two.wait()
+        outcomes = sorted([one.resp[0], two.resp[0]])
+        assert outcomes == [Resp.OKAY, Resp.EXOKAY], f"spacing {spacing}: {outcomes}"
+    await tb.finish()
+
+
+# Atomics
+
+
+@cocotb.test()
+async def atomics_every_operation(dut):
+    tb = KnTb(dut)
+    await tb.start()
+    rng = tb.rng
+    port = tb.ports[0]
+    lines = lines_of_slice(tb.cfg, 2 % tb.cfg.num_slices, 40, start=0x14_0000_0000)
+    index = 0
+    for op in range(AtomicOp.ADD, AtomicOp.XOR + 1):
+        sizes = (3, 4) if op == AtomicOp.CAS else (2, 3)
+        for size in sizes:
+            for _ in range(3):
+                addr = lines[index % len(lines)] + rng.randrange(64 >> size) * (1 << size)
+                compare = rng.getrandbits(64) if op == AtomicOp.CAS and rng.random() < 0.5 else None
+                if op == AtomicOp.CAS and compare is None:
+                    # Compare with the current value so that the swap happens
+                    before = await port.read(addr - addr % 64)
+                    nbytes = (1 << size) // 2
+                    lane = addr % 64
+                    compare = (before.data[0] >> (8 * lane)) & ((1 << 8 * nbytes) - 1)
+                result = await atomic(port, addr, op, size, rng.getrandbits(64), compare,
+                                      burst=rng.choice([Burst.INCR, Burst.WRAP]))
+                assert result.resp == [Resp.OKAY]
+                index += 1
+    # The example of the specification: 64-bit CAS at 0x4000_0010
+    cas = 0x4000_0010
+    await port.write(cas - 0x10, [(5 << 128, 0xFF << 16)])
+    swapped = await atomic(port, cas, AtomicOp.CAS, 4, 9, compare=5, partition=5)
+    assert swapped.resp == [Resp.OKAY] and swapped.buser == 5
+    kept = await atomic(port, cas, AtomicOp.CAS, 4, 7, compare=5, partition=5)
+    assert kept.buser == 9
+    await tb.finish()
+
+
+@cocotb.test()
+async def atomics_racing_adds(dut):
+    tb = KnTb(dut)
+    await tb.start()
+    addr = lines_of_slice(tb.cfg, 3 % tb.cfg.num_slices, 1, start=0x15_0000_0000)[0] + 24
+    await tb.ports[0].write(addr - 24, [(0, 0xFF << 24)])
+    pending = []
+    for count in range(50):
+        for port in tb.ports:
+            data = atomic_beat(addr, 8, 1)
+            pending.append(port.write_nowait(addr, [(data, 0)], size=3, awid=count % 4,
+                                             user=user(atomic=AtomicOp.ADD)))
+    olds = []
+    for item in pending:
+        await item.wait()
+        olds.append(item.buser)
+    assert sorted(olds) == list(range(len(pending))), "every ADD saw a distinct old value"
+    final = await tb.ports[0].read(addr, size=3)
+    assert (final.data[0] >> (8 * 24)) & ((1 << 64) - 1) == len(pending)
+    await tb.finish()
+
+
+@cocotb.test()
+async def atomics_malformed(dut):
+    tb = KnTb(dut)
+    await tb.start()
+    port = tb.ports[0]
+    addr = lines_of_slice(tb.cfg, 0, 1, start=0x16_0000_0000)[0]
+    cases = [
+        dict(op=11, size=3), dict(op=15, size=3), dict(op=AtomicOp.ADD, size=3, length=1),
+        dict(op=AtomicOp.ADD, size=3, burst=Burst.FIXED), dict(op=AtomicOp.ADD, size=4),
+        dict(op=AtomicOp.CAS, size=2), dict(op=AtomicOp.ADD, size=3, offset=4),
+        dict(op=AtomicOp.ADD, size=3, lock=1),
+    ]
+    for case in cases:
+        result = await atomic(port, addr + case.get("offset", 8), case["op"], case["size"], 1,
+                              length=case.get("length", 0), burst=case.get("burst", Burst.INCR),
+                              lock=case.get("lock", 0))
+        assert result.resp == [Resp.SLVERR] and result.buser == 0, f"{case}"
+    await tb.finish()
+
+
+@cocotb.test()
+async def atomics_and_exclusives_racing_range_flush(dut):
+    tb = KnTb(dut)
+    await tb.start()
+    rng = tb.rng
+    defs = tb.regs.defs
+    addr = lines_of_slice(tb.cfg, 1, 1, start=0x17_0000_0000)[0]
+    flusher = cocotb.start_soon(_flush_loop(tb, addr, 12, defs["KN_MAINT_OP_CLEAN_INVALIDATE"]))
+    for count in range(40):
+        port = tb.ports[count % tb.cfg.num_ports]
+        await atomic(port, addr + 8, AtomicOp.ADD, 3, 1, awid=count % 4)
+        await port.read(addr, lock=1, arid=9)
+        await port.write_line(addr, random_line(rng), strb=0xFF00, lock=1, awid=9)
+    await flusher
+    await tb.finish()
+
+
+async def _flush_loop(tb, base, rounds, op):
+    defs = tb.regs.defs
+    for _ in range(rounds):
+        await tb.regs.maintenance(op, defs["KN_MAINT_SCOPE_RANGE"], base=base, lines=4)
+
+
+# Stashing
+
+
+@cocotb.test()
+async def stash_allocation_and_quota(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=30, write_latency=30))
+    await tb.start()
+    rng = tb.rng
+    regs = tb.regs
+    io_port = tb.ports[tb.cfg.num_core_ports]
+    core = tb.ports[0]
+    part = 3
+    stash = user(partition=part, stash=True)
+    lines = lines_of_slice(tb.cfg, 0, 8, start=0x18_0000_0000)
+    memory = tb.memories[0]
+    reads = memory.reads
+    await io_port.write_line(lines[0], random_line(rng), user=stash)
+    assert memory.reads == reads, "a full-line stash reads no memory"
+    await io_port.write_line(lines[1], random_line(rng), strb=0xFF, user=stash)
+    assert memory.reads == reads + 1, "a partial stash fetches and merges"
+    state = await regs.monitor(0, part)
+    assert state["stash_occupancy"] == 2
+    await core.read(lines[0], user=user(partition=part))
+    state = await regs.monitor(0, part)
+    assert state["stash_occupancy"] == 1, "a core read hit clears the stash bit"
+    await regs.set_partition(part, stash=1)
+    writes = memory.writes
+    await io_port.write_line(lines[2], random_line(rng), user=stash)
+    await tb.drain()
+    assert memory.writes == writes + 1, "a stash over its quota is written around"
+    await tb.finish()
+
+
+@cocotb.test()
+async def stash_to_pending_miss_with_secondaries(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=300, write_latency=30))
+    await tb.start()
+    rng = tb.rng
+    io_port = tb.ports[tb.cfg.num_core_ports]
+    for index, addr in enumerate(lines_of_slice(tb.cfg, 2 % tb.cfg.num_slices, 4, start=0x19_0000_0000)):
+        pending = [tb.ports[0].read_nowait(addr, arid=1)]
+        for secondary in range(5):
+            pending.append(tb.ports[secondary % 2].write_line_nowait(
+                addr, random_line(rng), strb=0xFF << (8 * secondary), awid=2))
+        full = index % 2 == 0
+        pending.append(io_port.write_line_nowait(addr, random_line(rng),
+                                                 strb=FULL if full else 0xFFFF_0000,
+                                                 user=user(stash=True), awid=3))
+        pending.append(tb.ports[1].read_nowait(addr, arid=4))
+        for item in pending:
+            await item.wait()
+    await tb.finish()
+
+
+# Partitions
+
+
+async def _sample_occupancy(tb, slices, partitions, stop):
+    while not stop():
+        for slice_index in slices:
+            for part in partitions:
+                state = await tb.regs.monitor(slice_index, part)
+                tb.quota.occupancy(slice_index, part, state["occupancy"])
+        await tb.cycles(50)
+
+
+@cocotb.test()
+async def partition_quota_and_counters(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=40, write_latency=40))
+    await tb.start()
+    part = 12
+    attributes = user(partition=part)
+    await tb.regs.set_partition(part, capacity=24)
+    tb.quota.set_quota(part, 24)
+    done = []
+    sampler = cocotb.start_soon(_sample_occupancy(tb, [0], [part], lambda: done))
+    lines = lines_of_slice(tb.cfg, 0, 200, start=0x1A_0000_0000)
+    pending = [tb.ports[i % 2].read_nowait(addr, arid=i % 8, user=attributes)
+               for i, addr in enumerate(lines)]
+    for item in pending:
+        await item.wait()
+    # Lower the quota under traffic, then back-to-back misses at the quota
+    await tb.regs.set_partition(part, capacity=8)
+    tb.quota.set_quota(part, 8)
+    pending = [tb.ports[0].read_nowait(addr, arid=i % 8, user=attributes)
+               for i, addr in enumerate(lines_of_slice(tb.cfg, 0, 100, start=0x1B_0000_0000))]
+    for item in pending:
+        await item.wait()
+    done.append(True)
+    await sampler
+    await tb.drain()
+    state = await tb.regs.monitor(0, part)
+    tb.quota.occupancy(0, part, state["occupancy"])
+    tb.quota.counters(0, part, state["hits"], state["misses"])
+    # Only this partition reached slice 0, so its byte counter covers the whole memory port
+    checker = tb.mem_checkers[0]
+    expected = 64 * (checker.read_count + checker.write_count)
+    assert state["mem_bytes"] == expected, f"memory bytes {state['mem_bytes']}, port moved {expected}"
+    await tb.finish()
+
+
+@cocotb.test()
+async def quota_back_to_back(dut):
+    """Design review case 14: back-to-back misses of one partition at its quota, from two ports."""
+    tb = KnTb(dut, timing=Timing(read_latency=40, write_latency=40))
+    await tb.start()
+    part = 13
+    quota = 16
+    await tb.regs.set_partition(part, capacity=quota)
+    tb.quota.set_quota(part, quota)
+    attributes = user(partition=part)
+    for round_index in range(4):
+        lines = lines_of_slice(tb.cfg, 0, 64, start=0x1A_8000_0000 + round_index * 0x100_0000)
+        pending = [tb.ports[i % tb.cfg.num_ports].read_nowait(addr, arid=i % 8, user=attributes)
+                   for i, addr in enumerate(lines)]
+        for item in pending:
+            await item.wait()
+        state = await tb.regs.monitor(0, part)
+        tb.quota.occupancy(0, part, state["occupancy"])
+        assert state["occupancy"] <= quota
+    await tb.finish()
+
+
+@cocotb.test()
+async def quota_shrink_mask_move(dut):
+    """Second review case 3: a lowered quota is reached and lines leave ways outside a moved mask."""
+    tb = KnTb(dut, timing=Timing(read_latency=30, write_latency=30))
+    await tb.start()
+    part = 14
+    attributes = user(partition=part)
+    sets = 8
+    lines = []
+    for set_index in range(sets):
+        lines += same_set(tb.cfg, 0, set_index, 12, start_tag=0x3000 + set_index * 64)
+    for addr in lines:
+        await tb.ports[0].write_line(addr, random_line(tb.rng), user=attributes)
+    state = await tb.regs.monitor(0, part)
+    tb.quota.occupancy(0, part, state["occupancy"])
+    assert state["occupancy"] == len(lines)
+    quota = 4 * sets
+    await tb.regs.set_partition(part, capacity=quota, mask=0xF000)
+    tb.quota.set_quota(part, quota)
+    for round_index in range(3):
+        fresh = []
+        for set_index in range(sets):
+            fresh += same_set(tb.cfg, 0, set_index, 12, start_tag=0x8000 + round_index * 0x1000
+                              + set_index * 64)
+        for addr in fresh:
+            await tb.ports[1 % tb.cfg.num_ports].read(addr, user=attributes)
+            state = await tb.regs.monitor(0, part)
+            tb.quota.occupancy(0, part, state["occupancy"])
+    assert state["occupancy"] <= quota, f"occupancy {state['occupancy']} above the lowered quota"
+    await tb.finish()
+
+
+@cocotb.test()
+async def partition_mask_shrunk_under_traffic(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=30, write_latency=30))
+    await tb.start()
+    part = 4
+    lines = hot_lines(tb.cfg, 48, tb.rng)
+    traffic = cocotb.start_soon(random_traffic(tb, 1500, lines))
+    await tb.cycles(800)
+    await tb.regs.set_partition(0, mask=0x000F)
+    await tb.regs.set_partition(part, mask=0x00F0)
+    await traffic
+    await random_traffic(tb, 800, lines)
+    await tb.finish()
+
+
+@cocotb.test()
+async def regulator_isolation(dut):
+    """Design review case 6: a regulated partition streams misses while another one hits."""
+    tb = KnTb(dut, timing=Timing(read_latency=80, write_latency=80), stall_limit=20000)
+    await tb.start()
+    rng = tb.rng
+    regs = tb.regs
+    slow, fast = 20, 21
+    rate_value, burst = 16, 8
+    await regs.write_fields("PART_REGULATOR", slow, rate=rate_value, burst=burst, enable=1)
+    hits = lines_of_slice(tb.cfg, 0, 64, start=0x1C_0000_0000)
+    for addr in hits:
+        await tb.ports[1].write_line(addr, random_line(rng), user=user(partition=fast))
+    before = await regs.monitor(0, slow)
+    log = tb.start_log()
+    misses = lines_of_slice(tb.cfg, 0, 400, start=0x1D_0000_0000)
+    pending = [tb.ports[0].read_nowait(addr, arid=i % 8, user=user(partition=slow))
+               for i, addr in enumerate(misses)]
+    cycles = 4000
+    start = tb.now()
+    reads = []
+    for index in range(cycles // 2):
+        reads.append(tb.ports[1].read_nowait(rng.choice(hits), arid=index % 8,
+                                             user=user(partition=fast)))
+        await tb.cycles(2)
+    after = await regs.monitor(0, slow)
+    committed = after["misses"] - before["misses"]
+    bound = burst + rate_value * (tb.now() - start) / 256 + 16
+    assert committed <= bound, f"{committed} misses committed, regulator bound {bound:.0f}"
+    port_one = [t for t, p in log["r"] if p == 1 and start <= t < start + cycles]
+    assert len(port_one) >= 0.9 * cycles / 2, "hits of the other partition were held up"
+    for item in pending + reads:
+        await item.wait()
+    await regs.write_fields("PART_REGULATOR", slow, rate=256, burst=64, enable=0)
+    await tb.finish()
+
+
+@cocotb.test()
+async def partition_isolation(dut):
+    """An 8-way partition at 75% of its ways keeps its hit rate while another streams misses."""
+    tb = KnTb(dut, timing=Timing(read_latency=80, write_latency=80), stall_limit=20000)
+    await tb.start()
+    rng = tb.rng
+    regs = tb.regs
+    own, noisy = 30, 31
+    await regs.set_partition(own, mask=0x00FF)
+    await regs.set_partition(noisy, mask=0xFF00)
+    working = lines_of_slice(tb.cfg, 0, tb.cfg.num_sets * 6, start=0x1E_0000_0000)
+    for addr in working:
+        await tb.ports[0].read(addr, user=user(partition=own))
+
+    async def measure(reads):
+        before = await regs.monitor(0, own)
+        pending = []
+        for index in range(reads):
+            pending.append(tb.ports[0].read_nowait(rng.choice(working), arid=index % 16,
+                                                   user=user(partition=own)))
+            await tb.cycles(2)
+        for item in pending:
+            await item.wait()
+        after = await regs.monitor(0, own)
+        hits = after["hits"] - before["hits"]
+        misses = after["misses"] - before["misses"]
+        return hits / max(1, hits + misses)
+
+    solo = await measure(3000)
+    stream = lines_of_slice(tb.cfg, 0, 6000, start=0x1F_0000_0000)
+    noise = [tb.ports[1].read_nowait(addr, arid=i % 64, user=user(partition=noisy))
+             for i, addr in enumerate(stream)]
+    shared = await measure(3000)
+    for item in noise:
+        await item.wait()
+    tb.figure("isolation_solo_hit_rate", round(solo, 4))
+    tb.figure("isolation_shared_hit_rate", round(shared, 4))
+    tb.figure("isolation_hit_rate_drop_points", round(100 * (solo - shared), 2), 2, "lower")
+    await tb.finish()
+    assert 100 * (solo - shared) <= 2, f"hit rate fell from {solo:.3f} to {shared:.3f}"
+
+
+# ECC
+
+
+async def arm_ecc(tb, slice_index, granule=0, double=False, tag=False, bit0=3, bit1=40):
+    regs = tb.regs
+    await regs.write_fields("ECC_INJECT", arm=1, target=int(tag), double=int(double),
+                            slice=slice_index, granule=granule, bit0=bit0, bit1=bit1)
+
+
+@cocotb.test()
+async def partial_write_uncorrectable(dut):
+    tb = KnTb(dut)
+    await tb.start()
+    rng = tb.rng
+    regs = tb.regs
+    port = tb.ports[0]
+    single, double = lines_of_slice(tb.cfg, 1, 2, start=0x21_0000_0000)
+    await arm_ecc(tb, 1, granule=5)
+    await port.write_line(single, random_line(rng))
+    tb.model.inject_ecc(single, 5, bits=1)
+    assert not await regs.read_field("ECC_INJECT", "arm"), "the flip was applied"
+    read = await port.read(single)
+    assert read.resp == [Resp.OKAY]
+    assert await regs.read("ERR_CNT_DATA_CORR") == 1
+    await arm_ecc(tb, 1, granule=2, double=True)
+    await port.write_line(double, random_line(rng))
+    tb.model.inject_ecc(double, 2, bits=2)
+    bad = await port.read(double, length=1, size=5)
+    assert bad.resp == [Resp.SLVERR, Resp.SLVERR]
+    info = await regs.read("ERR_LOG_INFO")
+    assert regs.field("ERR_LOG_INFO", "KIND", info) in (regs.defs["KN_ERR_KIND_DATA_CORR"],
+                                                         regs.defs["KN_ERR_KIND_DATA_UNCORR"])
+    partial = await port.write_line(double, random_line(rng), strb=0x0F << 16)
+    assert partial.resp == [Resp.SLVERR]
+    healed = await port.write_line(double, random_line(rng), strb=0xFF << 16)
+    assert healed.resp == [Resp.OKAY]
+    good = await port.read(double)
+    assert good.resp == [Resp.OKAY]
+    await tb.finish()
+
+
+@cocotb.test()
+async def evicted_uncorrectable_granule(dut):
+    """Design review case 7: eviction of a line with an uncorrectable granule, then a read."""
+    tb = KnTb(dut)
+    await tb.start()
+    rng = tb.rng
+    port = tb.ports[0]
+    addr = same_set(tb.cfg, 2 % tb.cfg.num_slices, 9, 1, start_tag=0x2200)[0]
+    await arm_ecc(tb, 2 % tb.cfg.num_slices, granule=6, double=True)
+    await port.write_line(addr, random_line(rng))
+    tb.model.inject_ecc(addr, 6, bits=2)
+    for item in await _evict_set(tb, 2 % tb.cfg.num_slices, 9, port, tag=0x2300):
+        await item.wait()
+    await tb.drain()
+    tb.model.lost_granules(addr, tb.memory_line)
+    read = await port.read(addr)
+    assert read.resp == [Resp.OKAY]
+    await tb.finish()
+
+
+@cocotb.test()
+async def tag_double_pending(dut):
+    """Design review case 11: the tag of a pending way is repaired from its miss."""
+    tb = KnTb(dut, timing=Timing(read_latency=300, write_latency=30))
+    await tb.start()
+    rng = tb.rng
+    addr = lines_of_slice(tb.cfg, 3 % tb.cfg.num_slices, 1, start=0x23_0000_0000)[0]
+    await arm_ecc(tb, 3 % tb.cfg.num_slices, tag=True, double=True, bit0=9, bit1=12)
+    pending = [tb.ports[0].read_nowait(addr, arid=1)]
+    await tb.cycles(30)
+    for index in range(4):
+        pending.append(tb.ports[1].write_line_nowait(addr, random_line(rng),
+                                                     strb=0xFF << (8 * index), awid=index))
+    for item in pending:
+        await item.wait()
+        assert item.resp[0] == Resp.OKAY
+    await tb.finish()
+
+
+@cocotb.test()
+async def tag_single_hit_way_during_fill(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=60, write_latency=30))
+    await tb.start()
+    rng = tb.rng
+    hit, fill = same_set(tb.cfg, 0, 12, 2, start_tag=0x2400)
+    await arm_ecc(tb, 0, tag=True, bit0=10)
+    await tb.ports[0].write_line(hit, random_line(rng))
+    miss = tb.ports[1].read_nowait(fill)
+    reads = [tb.ports[0].read_nowait(hit, arid=i) for i in range(4)]
+    for item in [miss] + reads:
+        await item.wait()
+    assert await tb.regs.read("ERR_CNT_TAG_CORR") >= 1
+    await tb.finish()
+
+
+@cocotb.test()
+async def ecc_scrubber_corrects(dut):
+    tb = KnTb(dut)
+    await tb.start()
+    regs = tb.regs
+    addr = lines_of_slice(tb.cfg, 0, 1, start=0x25_0000_0000)[0]
+    await arm_ecc(tb, 0, granule=1)
+    await tb.ports[0].write_line(addr, random_line(tb.rng))
+    tb.model.inject_ecc(addr, 1, bits=1)
+    await regs.write_fields("SCRUB_CTRL", enable=1, interval=1)
+    await tb.cycles(tb.cfg.lines_per_slice * 3)
+    await regs.write_fields("SCRUB_CTRL", enable=0, interval=1024)
+    info = await regs.read("ERR_LOG_INFO")
+    assert regs.field("ERR_LOG_INFO", "SCRUB", info) == 1
+    assert await regs.read("ERR_CNT_DATA_CORR") >= 1
+    await tb.finish()
+
+
+# Maintenance and power
+
+
+@cocotb.test()
+async def clean_with_backpressure(dut):
+    """Design review case 10: a clean by range completes only after its writes have their B."""
+    tb = KnTb(dut)
+    await tb.start()
+    rng = tb.rng
+    defs = tb.regs.defs
+    base = lines_of_slice(tb.cfg, 0, 1, start=0x26_0000_0000)[0]
+    lines = [base + 64 * index for index in range(32)]
+    for addr in lines:
+        await tb.ports[0].write_line(addr, random_line(rng))
+    for memory in tb.memories:
+        memory.set_stall(0.0, hold_aw=True, hold_w=True)
+
+    async def release():
+        await tb.cycles(600)
+        for memory in tb.memories:
+            memory.set_stall(0.2)
+
+    cocotb.start_soon(release())
+    await tb.regs.maintenance(defs["KN_MAINT_OP_CLEAN"], defs["KN_MAINT_SCOPE_RANGE"],
+                              base=base, lines=len(lines))
+    for addr in lines:
+        tb.model.check_memory_line(addr, tb.memory_line(addr), what="memory after clean by range")
+    for memory in tb.memories:
+        memory.set_stall(0.0)
+    await tb.finish()
+
+
+@cocotb.test()
+async def maint_invalidate_drops_dirty_lines(dut):
+    tb = KnTb(dut)
+    await tb.start()
+    rng = tb.rng
+    defs = tb.regs.defs
+    part = 6
+    lines = lines_of_slice(tb.cfg, 1, 16, start=0x27_0000_0000)
+    for addr in lines:
+        await tb.ports[0].write_line(addr, random_line(rng), user=user(partition=part))
+    await tb.drain()
+    await tb.regs.maintenance(defs["KN_MAINT_OP_INVALIDATE"], defs["KN_MAINT_SCOPE_PARTITION"],
+                              partition=part)
+    tb.model.invalidated(tb.memory_line, [addr >> 6 for addr in lines])
+    state = await tb.regs.monitor(1, part)
+    assert state["occupancy"] == 0
+    for addr in lines:
+        await tb.ports[1].read(addr)
+    await tb.finish()
+
+
+@cocotb.test()
+async def maint_under_traffic(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=30, write_latency=30))
+    await tb.start()
+    defs = tb.regs.defs
+    lines = hot_lines(tb.cfg, 32, tb.rng)
+    backpressure(tb, 0.2)
+    traffic = cocotb.start_soon(random_traffic(tb, 2000, lines))
+    for op in (defs["KN_MAINT_OP_CLEAN"], defs["KN_MAINT_OP_CLEAN_INVALIDATE"]):
+        for scope in (defs["KN_MAINT_SCOPE_ALL"], defs["KN_MAINT_SCOPE_PARTITION"]):
+            await tb.regs.maintenance(op, scope, partition=1)
+    await tb.regs.maintenance(defs["KN_MAINT_OP_CLEAN_INVALIDATE"], defs["KN_MAINT_SCOPE_RANGE"],
+                              base=lines[0], lines=64)
+    await traffic
+    backpressure(tb, 0.0)
+    await tb.finish()
+
+
+@cocotb.test()
+async def power_down_under_traffic(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=30, write_latency=30))
+    await tb.start()
+    regs = tb.regs
+    lines = hot_lines(tb.cfg, 64, tb.rng)
+    lines += tb.cfg.lines_in_set(0, 2, 20, first_tag=0x5000)
+    traffic = cocotb.start_soon(random_traffic(tb, 2500, lines))
+    for mask in (0x00FF, 0x000F, 0xFFFF):
+        await regs.write("WAY_POWER", mask)
+        while await regs.read_field("STATUS", "power_busy"):
+            await tb.cycles(50)
+        assert await regs.read("IRQ_STATUS") & regs.defs["KN_IRQ_STATUS_POWER_DONE_MASK"]
+        await regs.write("IRQ_STATUS", regs.defs["KN_IRQ_STATUS_POWER_DONE_MASK"])
+    await traffic
+    await tb.finish()

@@ -1,0 +1,195 @@
+"""Throughput and latency targets of the specification, each written to figures.json."""
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from model import Hint, user
+from top.env import KnTb
+from top.memory import Timing
+from top.stimulus import FULL, lines_of_slice, random_line
+
+WINDOW = 20_000
+
+
+def rate(times, start, length):
+    """Events per cycle inside [start, start + length)."""
+    return sum(1 for t in times if start <= t < start + length) / length
+
+
+async def warm(tb, port, lines, dirty=True, hint=Hint.NORMAL):
+    pending = []
+    for index, addr in enumerate(lines):
+        if dirty:
+            pending.append(port.write_line_nowait(addr, random_line(tb.rng), awid=index % 16,
+                                                  user=user(hint=hint)))
+        else:
+            pending.append(port.read_nowait(addr, arid=index % 16, user=user(hint=hint)))
+        if len(pending) > 96:
+            await pending.pop(0).wait()
+    for item in pending:
+        await item.wait()
+
+
+async def pace(tb, schedule, cycles):
+    """Offer one request per cycle: `schedule(i)` queues the i-th one on some port."""
+    for index in range(cycles):
+        schedule(index)
+        await RisingEdge(tb.dut.clk)
+
+
+def finish_figure(tb, name, value, target, higher=True):
+    tb.figure(name, round(value, 4), target, "higher" if higher else "lower")
+    return value >= target if higher else value <= target
+
+
+@cocotb.test()
+async def read_hits(dut):
+    tb = KnTb(dut, stall_limit=20000)
+    await tb.start()
+    rng = tb.rng
+    lines = lines_of_slice(tb.cfg, 0, 512)
+    await warm(tb, tb.ports[0], lines)
+    log = tb.start_log()
+    ports = tb.ports[:tb.cfg.num_core_ports]
+    total = WINDOW + 1000
+
+    def offer(index):
+        ports[index % len(ports)].read_nowait(rng.choice(lines), arid=index % 64)
+
+    await pace(tb, offer, total)
+    await tb.drain()
+    start = log["ar"][0][0] + 500
+    value = rate([t for t, _ in log["r"]], start, WINDOW)
+    ok = finish_figure(tb, "read_hit_lines_per_cycle", value, 0.95)
+    await tb.finish()
+    assert ok, f"read-hit throughput {value:.3f} lines per cycle, target 0.95"
+
+
+@cocotb.test()
+async def hit_mix_strobed(dut):
+    """Two reads to one write, writes half full-line and half strobed, all hits."""
+    tb = KnTb(dut, stall_limit=20000)
+    await tb.start()
+    rng = tb.rng
+    lines = lines_of_slice(tb.cfg, 0, 512)
+    await warm(tb, tb.ports[0], lines)
+    log = tb.start_log()
+    readers = tb.ports[:max(1, tb.cfg.num_core_ports - 1)]
+    writer = tb.ports[tb.cfg.num_core_ports - 1] if tb.cfg.num_core_ports > 1 else tb.ports[0]
+    total = WINDOW + 1000
+
+    def offer(index):
+        if index % 3 == 2:
+            strobes = FULL if index % 2 else rng.getrandbits(64)
+            writer.write_line_nowait(rng.choice(lines), random_line(rng), strb=strobes,
+                                     awid=index % 64)
+        else:
+            readers[index % len(readers)].read_nowait(rng.choice(lines), arid=index % 64)
+
+    await pace(tb, offer, total)
+    await tb.drain()
+    start = log["ar"][0][0] + 500
+    value = rate([t for t, _ in log["r"] + log["b"]], start, WINDOW)
+    ok = finish_figure(tb, "mixed_hit_lines_per_cycle", value, 0.85)
+    await tb.finish()
+    assert ok, f"2:1 read-write hit throughput {value:.3f} lines per cycle, target 0.85"
+
+
+async def _streaming_misses(tb, dirty, hits_every=0):
+    """Read misses to one slice from one port; optionally a hit to the same slice every few."""
+    per_slice = tb.cfg.lines_per_slice
+    resident = lines_of_slice(tb.cfg, 0, per_slice, start=0x20_0000_0000)
+    await warm(tb, tb.ports[0], resident, dirty=dirty)
+    stream = lines_of_slice(tb.cfg, 0, per_slice, start=0x40_0000_0000)
+    hot = lines_of_slice(tb.cfg, 0, 16, start=0x50_0000_0000)
+    if hits_every:
+        await warm(tb, tb.ports[0], hot, dirty=False, hint=Hint.RETAIN)
+    log = tb.start_log()
+    tb.mem_latency["read"].clear()
+    # Retained fills age slower than the resident lines, so every victim is a resident line
+    retain = user(hint=Hint.RETAIN)
+    for index, addr in enumerate(stream):
+        tb.ports[0].read_nowait(addr, arid=index % 32, user=retain)
+        if hits_every and index % hits_every == 0:
+            tb.ports[0].read_nowait(hot[index % len(hot)], arid=32 + index % 32, user=retain)
+    await tb.drain(limit=10 * per_slice + 100_000)
+    first = log["ar"][0][0]
+    last = log["r"][-1][0]
+    value = len(stream) / (last - first + 1)
+    lowest = min(tb.mem_latency["read"])
+    assert lowest == tb.memories[0].timing.read_latency, (
+        f"memory model answered in {lowest} cycles, set to {tb.memories[0].timing.read_latency}")
+    return value
+
+
+@cocotb.test()
+async def miss_stream_clean(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=80, write_latency=80), stall_limit=20000)
+    await tb.start()
+    value = await _streaming_misses(tb, dirty=False)
+    ok = finish_figure(tb, "miss_clean_lines_per_cycle", value, 0.70)
+    await tb.finish()
+    assert ok, f"streaming misses with clean victims {value:.3f} lines per cycle, target 0.70"
+
+
+@cocotb.test()
+async def miss_stream_clean_with_hits(dut):
+    """The clean-victim miss stream with a hit to the same slice and port every fourth miss."""
+    tb = KnTb(dut, timing=Timing(read_latency=80, write_latency=80), stall_limit=20000)
+    await tb.start()
+    value = await _streaming_misses(tb, dirty=False, hits_every=4)
+    ok = finish_figure(tb, "miss_clean_with_hits_lines_per_cycle", value, 0.70)
+    await tb.finish()
+    assert ok, f"misses beside hits {value:.3f} lines per cycle, target 0.70"
+
+
+@cocotb.test()
+async def miss_stream_dirty(dut):
+    tb = KnTb(dut, timing=Timing(read_latency=80, write_latency=80), stall_limit=20000)
+    await tb.start()
+    value = await _streaming_misses(tb, dirty=True)
+    ok = finish_figure(tb, "miss_dirty_lines_per_cycle", value, 0.50)
+    await tb.finish()
+    assert ok, f"streaming misses with dirty victims {value:.3f} lines per cycle, target 0.50"
+
+
+@cocotb.test()
+async def hit_latency(dut):
+    """Unloaded read hit: cycles from the AR handshake to the first R beat, every port and slice."""
+    tb = KnTb(dut)
+    await tb.start()
+    worst = 0
+    for slice_index in range(tb.cfg.num_slices):
+        addr = lines_of_slice(tb.cfg, slice_index, 1, start=0x60_0000_0000)[0]
+        await tb.ports[0].write_line(addr, random_line(tb.rng))
+        for port in tb.ports:
+            await tb.cycles(100)
+            pending = await port.read(addr, arid=slice_index)
+            worst = max(worst, pending.done - pending.issued)
+    ok = finish_figure(tb, "read_hit_latency_cycles", worst, 14, higher=False)
+    await tb.finish()
+    assert ok, f"unloaded read-hit latency {worst} cycles, limit 14"
+
+
+@cocotb.test()
+async def full_line_write_stream(dut):
+    """One port writing whole lines to one slice, one offered per cycle: at least half a line per cycle."""
+    tb = KnTb(dut, stall_limit=20000)
+    await tb.start()
+    rng = tb.rng
+    lines = lines_of_slice(tb.cfg, 0, 512)
+    await warm(tb, tb.ports[0], lines)
+    log = tb.start_log()
+    port = tb.ports[0]
+    total = 4000
+
+    def offer(index):
+        port.write_line_nowait(rng.choice(lines), random_line(rng), awid=index % 64)
+
+    await pace(tb, offer, total)
+    await tb.drain()
+    times = [t for t, _ in log["b"]]
+    value = len(times) / (times[-1] - times[0] + 1)
+    ok = finish_figure(tb, "full_line_write_lines_per_cycle", value, 0.5)
+    await tb.finish()
+    assert ok, f"one-port full-line write stream {value:.3f} lines per cycle, target 0.5"

@@ -1,0 +1,232 @@
+"""Memory-port model: AxiRam with programmable latency, backpressure and injected errors."""
+
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiBus, AxiRam
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.constants import AxiResp
+
+from model import initial_line
+
+LINE = 64
+
+
+class Timing:
+    """Latencies in cycles (AR to R, last W to B) and the chance of each ready or valid gap."""
+
+    def __init__(self, read_latency=20, write_latency=20, jitter=0, stall=0.0):
+        self.read_latency = read_latency
+        self.write_latency = write_latency
+        self.jitter = jitter
+        self.stall = stall
+
+
+# An idle cocotbext-axi source drives a queued beat on the clock edge after
+# the send, and the handshake lands one edge later, so responses are queued
+# two edges before the latency runs out.
+SOURCE_EDGES = 2
+
+
+def _stamped(transaction_class, now):
+    """Transaction objects that record the cycle of their handshake."""
+
+    def make():
+        obj = transaction_class()
+        obj.cycle = now()
+        return obj
+
+    return make
+
+
+class _LatencyRead(AxiRamRead):
+    """Takes every AR at once and answers each when its latency has passed."""
+
+    def _process_read_init(self, owner):
+        self.owner = owner
+        self.pending = []
+        self._answer_cr = None
+
+    async def _process_read(self):
+        if self._answer_cr is None:
+            self._answer_cr = cocotb.start_soon(self._answer())
+        while True:
+            ar = await self.ar_channel.recv()
+            self.pending.append((ar.cycle + self.owner.read_delay() - SOURCE_EDGES, ar))
+
+    async def _answer(self):
+        while True:
+            await RisingEdge(self.clock)
+            if not self.pending:
+                continue
+            now = self.owner.now()
+            due = [entry for entry in self.pending if entry[0] <= now]
+            if not due:
+                continue
+            entry = min(due, key=lambda e: e[0])
+            self.pending.remove(entry)
+            ar = entry[1]
+            addr = int(ar.araddr)
+            r = self.r_channel._transaction_obj()
+            r.rid = int(ar.arid)
+            r.rlast = 1
+            resp = self.owner.read_errors.get(addr // LINE)
+            if resp is None:
+                r.rresp = AxiResp.OKAY
+                r.rdata = int.from_bytes(self.owner.line(addr), "little")
+            else:
+                r.rresp = resp
+                r.rdata = 0
+            self.owner.reads += 1
+            await self.r_channel.send(r)
+
+    def _handle_reset(self, state):
+        if state and getattr(self, "_answer_cr", None) is not None:
+            self._answer_cr.kill()
+            self._answer_cr = None
+            self.pending = []
+        super()._handle_reset(state)
+
+
+class _LatencyWrite(AxiRamWrite):
+    """Pairs AW and W in order, stores the line and answers B after the write latency."""
+
+    def _process_write_init(self, owner):
+        self.owner = owner
+        self.pending = []
+        self._answer_cr = None
+
+    async def _process_write(self):
+        if self._answer_cr is None:
+            self._answer_cr = cocotb.start_soon(self._answer())
+        while True:
+            aw = await self.aw_channel.recv()
+            w = await self.w_channel.recv()
+            addr = int(aw.awaddr)
+            resp = self.owner.write_errors.get(addr // LINE)
+            if resp is None:
+                self.owner.store(addr, int(w.wdata), int(w.wstrb))
+            start = max(aw.cycle, w.cycle)
+            self.pending.append((start + self.owner.write_delay() - SOURCE_EDGES, int(aw.awid), resp))
+
+    async def _answer(self):
+        while True:
+            await RisingEdge(self.clock)
+            now = self.owner.now()
+            due = [entry for entry in self.pending if entry[0] <= now]
+            if not due:
+                continue
+            entry = min(due, key=lambda e: e[0])
+            self.pending.remove(entry)
+            b = self.b_channel._transaction_obj()
+            b.bid = entry[1]
+            b.bresp = AxiResp.OKAY if entry[2] is None else entry[2]
+            self.owner.writes += 1
+            await self.b_channel.send(b)
+
+    def _handle_reset(self, state):
+        if state and getattr(self, "_answer_cr", None) is not None:
+            self._answer_cr.kill()
+            self._answer_cr = None
+            self.pending = []
+        super()._handle_reset(state)
+
+
+class KnMemory(AxiRam):
+    """One memory port: lines not yet written hold the model's initial pattern."""
+
+    def __init__(self, dut, index, clock, reset, now, seed, timing=None, rng=None):
+        self.index = index
+        self.now = now
+        self.seed = seed
+        self.timing = timing or Timing()
+        self.rng = rng or random.Random(seed * 1000 + index)
+        self.read_errors = {}
+        self.write_errors = {}
+        self.touched = set()
+        self.reads = 0
+        self.writes = 0
+        bus = AxiBus.from_prefix(dut, f"m{index}_axi")
+        super().__init__(bus, clock, reset, reset_active_level=False, size=2**48)
+        # Swap the serial AxiRam engines for the pipelined ones above, on the
+        # same channel objects and backing store.
+        self.read_if.__class__ = _LatencyRead
+        self.read_if._process_read_init(self)
+        self.write_if.__class__ = _LatencyWrite
+        self.write_if._process_write_init(self)
+        self.write_if.w_channel.queue_occupancy_limit = 8
+        for channel in (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel):
+            channel._transaction_obj = _stamped(channel._transaction_obj, now)
+        self.set_stall(self.timing.stall)
+
+    # Timing
+
+    def read_delay(self):
+        jitter = self.rng.randint(0, self.timing.jitter) if self.timing.jitter else 0
+        return self.timing.read_latency + jitter
+
+    def write_delay(self):
+        jitter = self.rng.randint(0, self.timing.jitter) if self.timing.jitter else 0
+        return self.timing.write_latency + jitter
+
+    def set_stall(self, stall, hold_aw=False, hold_w=False, hold_ar=False):
+        """Random gaps on every channel; a held channel stays not ready until released."""
+        self.timing.stall = stall
+
+        def gaps(held):
+            while True:
+                yield held or (stall > 0 and self.rng.random() < stall)
+
+        channels = [
+            (self.read_if.ar_channel, hold_ar),
+            (self.read_if.r_channel, False),
+            (self.write_if.aw_channel, hold_aw),
+            (self.write_if.w_channel, hold_w),
+            (self.write_if.b_channel, False),
+        ]
+        for channel, held in channels:
+            if stall > 0 or held:
+                channel.set_pause_generator(gaps(held))
+            else:
+                # No generator at all when always ready, to keep long runs fast
+                channel.clear_pause_generator()
+                channel.pause = False
+
+    # Backing store
+
+    def _touch(self, line_addr):
+        line = line_addr // LINE
+        if line not in self.touched:
+            self.touched.add(line)
+            self.mem.write(line * LINE, initial_line(self.seed, line))
+
+    def line(self, addr):
+        base = addr - addr % LINE
+        self._touch(base)
+        return self.mem.read(base, LINE)
+
+    def store(self, addr, data, strb):
+        base = addr - addr % LINE
+        self._touch(base)
+        image = bytearray(self.mem.read(base, LINE))
+        new = data.to_bytes(LINE, "little")
+        for index in range(LINE):
+            if (strb >> index) & 1:
+                image[index] = new[index]
+        self.mem.write(base, bytes(image))
+
+    def lines(self):
+        return sorted(self.touched)
+
+    # Faults
+
+    def inject_read_error(self, addr, resp=AxiResp.SLVERR):
+        self.read_errors[addr // LINE] = AxiResp(resp)
+
+    def inject_write_error(self, addr, resp=AxiResp.SLVERR):
+        self.write_errors[addr // LINE] = AxiResp(resp)
+
+    def clear_errors(self):
+        self.read_errors.clear()
+        self.write_errors.clear()

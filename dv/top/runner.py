@@ -1,0 +1,78 @@
+"""Build and run kn_tb_top for the pytest files of this folder."""
+
+import json
+import os
+
+import pytest
+
+import kn_sim
+from model import FULL, LAYOUT, SMALL
+
+ROOT = kn_sim.ROOT
+WRAPPER = "dv/top/kn_tb_top.sv"
+REQUIRED = ("rtl/top/kn_top.sv", "rtl/kn_top.f", "rtl/kn_checkers.f")
+CONFIGS = {"full": FULL, "layout": LAYOUT, "small": SMALL}
+
+
+def _filelist(name, seen):
+    """Sources of a .f list in order, following nested -f lists."""
+    files = []
+    for line in (ROOT / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f ") or line.startswith("-F "):
+            files += _filelist(line[3:].strip(), seen)
+            continue
+        if line.startswith(("+", "-")):
+            continue
+        path = str(ROOT / line)
+        if path not in seen:
+            seen.add(path)
+            files.append(path)
+    return files
+
+
+def sources():
+    """kn_top with its checkers and the wrapper; fails, never skips, while the top is missing."""
+    missing = [name for name in REQUIRED if not (ROOT / name).exists()]
+    if missing:
+        pytest.fail(f"kn_top cannot be built yet: {', '.join(missing)} missing", pytrace=False)
+    seen = set()
+    files = [str(ROOT / name) for name in kn_sim.COMMON]
+    seen.update(files)
+    files += _filelist("rtl/kn_top.f", seen)
+    files += _filelist("rtl/kn_checkers.f", seen)
+    files.append(str(ROOT / WRAPPER))
+    return files
+
+
+def run_top(module, testcase, config="small", seed=1, timeout=None):
+    """Run one cocotb test of dv/top/<module>.py on a named configuration."""
+    cfg = CONFIGS[config]
+    out = kn_sim.BUILD / testcase
+    out.mkdir(parents=True, exist_ok=True)
+    env = {
+        "KN_TB_CONFIG": json.dumps(cfg.parameters()),
+        "KN_TB_SEED": str(seed),
+        "KN_TB_BUILD": str(out),
+        "KN_TB_TEST": testcase,
+    }
+    if timeout:
+        env["KN_TB_TIMEOUT"] = str(timeout)
+    return kn_sim.run(
+        "kn_tb_top",
+        sources(),
+        f"top.{module}",
+        # pytest-xdist workers get their own model build
+        name=f"kn_tb_top_{config}",
+        parameters=cfg.parameters(),
+        testcase=testcase,
+        seed=seed,
+        extra_env=env,
+    )
+
+
+def figures(testcase):
+    path = kn_sim.BUILD / testcase / "figures.json"
+    return json.loads(path.read_text()) if path.exists() else {}

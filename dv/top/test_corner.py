@@ -1,0 +1,40 @@
+"""Corner cases of the requirements and the design-review cases seen at the ports."""
+
+import pytest
+
+from top.runner import run_top
+
+pytestmark = pytest.mark.top
+
+
+def test_read_miss_of_dirty_victim_in_writeback():
+    run_top("cocotb_corner", "read_miss_of_dirty_victim_in_writeback", "layout")
+
+
+@pytest.mark.xfail(reason="feature not built yet: partition way masks", strict=False)
+def test_rmw_then_evict():
+    run_top("cocotb_corner", "rmw_then_evict", "layout")
+
+
+def test_read_of_evicted_line_during_w():
+    run_top("cocotb_corner", "read_of_evicted_line_during_w", "layout")
+
+
+def test_partial_writearound_read():
+    run_top("cocotb_corner", "partial_writearound_read", "layout")
+
+
+def test_fill_error_full_secondaries():
+    run_top("cocotb_corner", "fill_error_full_secondaries", "layout")
+
+
+def test_write_miss_fill_error():
+    run_top("cocotb_corner", "write_miss_fill_error", "layout")
+
+
+def test_two_slices_one_port():
+    run_top("cocotb_corner", "two_slices_one_port", "layout")
+
+
+def test_two_slices_one_port_full():
+    run_top("cocotb_corner", "two_slices_one_port", "full")

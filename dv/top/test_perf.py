@@ -1,0 +1,43 @@
+"""Throughput and latency targets; each run writes build/<test>/figures.json."""
+
+import pytest
+
+from top.runner import figures, run_top
+
+pytestmark = pytest.mark.top
+
+
+def measure(case):
+    try:
+        run_top("cocotb_perf", case, "layout")
+    finally:
+        for name, figure in figures(case).items():
+            print(f"{name}: {figure['value']} (target {figure['target']})")
+
+
+def test_read_hits():
+    measure("read_hits")
+
+
+def test_hit_mix_strobed():
+    measure("hit_mix_strobed")
+
+
+def test_full_line_write_stream():
+    measure("full_line_write_stream")
+
+
+def test_miss_stream_clean():
+    measure("miss_stream_clean")
+
+
+def test_miss_stream_clean_with_hits():
+    measure("miss_stream_clean_with_hits")
+
+
+def test_miss_stream_dirty():
+    measure("miss_stream_dirty")
+
+
+def test_hit_latency():
+    measure("hit_latency")
