@@ -1,0 +1,73 @@
+"""Unit tests of the distribution unit."""
+
+import os
+
+import pytest
+
+import kn_sim
+
+# rtl/common.f holds kn_pkg; the list is deduplicated in case it ever moves out
+SOURCES = list(
+    dict.fromkeys(
+        kn_sim.source_path("rtl/common/kn_pkg.sv").split()
+        + kn_sim.read_filelist("rtl/common.f")
+        + kn_sim.read_filelist("rtl/dist.f")
+        + kn_sim.read_filelist("rtl/common_checkers.f")
+        + kn_sim.read_filelist("rtl/dist_checkers.f")
+    )
+)
+
+CONFIGS = {
+    "p2s2": (2, 1, 2),
+    "p3s4": (3, 2, 4),
+    "full": (10, 8, 16),
+}
+
+
+def run(config, testcase, bursts=300, seed=1):
+    ports, core_ports, slices = CONFIGS[config]
+    results = kn_sim.BUILD / f"dist_{config}"
+    os.makedirs(results, exist_ok=True)
+    kn_sim.run(
+        "kn_dist",
+        SOURCES,
+        "cocotb_dist",
+        name=f"dist_{config}",
+        parameters={"NUM_PORTS": ports, "NUM_CORE_PORTS": core_ports, "NUM_SLICES": slices},
+        testcase=testcase,
+        seed=seed,
+        extra_env={
+            "KN_NUM_PORTS": str(ports),
+            "KN_NUM_CORE_PORTS": str(core_ports),
+            "KN_NUM_SLICES": str(slices),
+            "KN_RANDOM_BURSTS": str(bursts),
+            "KN_SEED": str(seed),
+            "KN_RESULTS": str(results),
+        },
+    )
+
+
+@pytest.mark.parametrize("config,seed", [("p2s2", 1), ("p2s2", 2), ("p3s4", 1)])
+def test_dist_random(config, seed):
+    run(config, ["random_traffic", "one_id_traffic"], bursts=1500, seed=seed)
+
+
+@pytest.mark.parametrize("config", ["p2s2", "p3s4"])
+def test_dist_shapes(config):
+    run(config, "shapes")
+
+
+def test_dist_reset():
+    run("p3s4", "reset_in_traffic")
+
+
+def test_dist_stream():
+    run("p2s2", ["read_stream", "read_stream_two_credits"])
+
+
+def test_dist_latency():
+    run("p2s2", "read_latency")
+
+
+def test_dist_full():
+    run("full", ["random_traffic"], bursts=60)

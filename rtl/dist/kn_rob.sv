@@ -1,0 +1,425 @@
+// Read reorder buffer of one port.
+//
+// Every line request owns a slot; a burst is named by the slot of its first
+// line, and bursts of one ARID form a linked list through next_q, so a burst
+// learns that its predecessor has left from a single head bit. A burst starts
+// when it is at the head of its ID, complete and its first line is present,
+// and then owns the R channel until its last beat. A first line that arrives
+// for a burst that may start goes straight into the R output register.
+module kn_rob
+  import kn_pkg::*;
+#(
+    parameter int unsigned DEPTH = KN_ROB_DEPTH,
+    parameter int unsigned ID_W = KN_ID_W,
+    parameter int unsigned DATA_W = KN_DATA_W,
+    // Most line requests one burst can reserve
+    parameter int unsigned MAX_LINES = KN_BEATS_MAX,
+    localparam int unsigned SlotW = $clog2(DEPTH),
+    localparam int unsigned LenW = 8,
+    localparam int unsigned LreqW = $clog2(KN_BEATS_MAX),
+    localparam int unsigned RsvW = $clog2(KN_BEATS_MAX + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Slot reservation at AR acceptance
+    input  logic            split_rob_rsv_valid_i,
+    input  logic [RsvW-1:0] split_rob_rsv_lines_i,
+    output logic            rob_split_rsv_ready_o,
+
+    // One slot per line request, in order
+    input  logic                               split_rob_alloc_valid_i,
+    input  logic                               split_rob_alloc_first_i,
+    input  logic                               split_rob_alloc_last_i,
+    input  logic                               split_rob_alloc_err_i,
+    input  logic [        ID_W-1:0]            split_rob_alloc_id_i,
+    input  logic [        LenW-1:0]            split_rob_alloc_len_i,
+    input  logic [       LreqW-1:0]            split_rob_alloc_index_i,
+    input  logic [KN_BEATS_MAX-1:0][LreqW-1:0] split_rob_alloc_beat_line_i,
+    output logic [       SlotW-1:0]            rob_split_alloc_slot_o,
+
+    // Line responses from the response buffers
+    input logic                  buf_rob_valid_i,
+    input logic     [ SlotW-1:0] buf_rob_slot_i,
+    input kn_resp_e              buf_rob_resp_i,
+    input logic     [DATA_W-1:0] buf_rob_data_i,
+
+    // R channel
+    output logic                  rob_r_valid_o,
+    input  logic                  rob_r_ready_i,
+    output logic     [  ID_W-1:0] rob_r_id_o,
+    output logic     [DATA_W-1:0] rob_r_data_o,
+    output kn_resp_e              rob_r_resp_o,
+    output logic                  rob_r_last_o
+);
+
+  localparam int unsigned NumIds = 1 << ID_W;
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
+
+  typedef struct packed {
+    logic [LenW-1:0]                    len;
+    logic [LreqW-1:0]                   lines_m1;
+    logic [KN_BEATS_MAX-1:0][SlotW-1:0] beat_slot;
+  } desc_t;
+
+  localparam int unsigned DescW = $bits(desc_t);
+
+  // Per-slot state. wait_q, complete_q, head_q, err_q, last0_q, id_q and the
+  // links are only meaningful on the first slot of a burst.
+  logic     [       DEPTH-1:0]            free_q;
+  logic     [       DEPTH-1:0]            present_q;
+  kn_resp_e [       DEPTH-1:0]            resp_q;
+  logic     [       DEPTH-1:0]            wait_q;
+  logic     [       DEPTH-1:0]            complete_q;
+  logic     [       DEPTH-1:0]            head_q;
+  logic     [       DEPTH-1:0]            err_q;
+  logic     [       DEPTH-1:0]            last0_q;
+  logic     [       DEPTH-1:0]            has_next_q;
+  logic     [       DEPTH-1:0]            is_tail_q;
+  logic     [       DEPTH-1:0][ ID_W-1:0] id_q;
+  logic     [       DEPTH-1:0][SlotW-1:0] next_q;
+
+  // Youngest burst of every ID
+  logic     [      NumIds-1:0]            tail_valid_q;
+  logic     [      NumIds-1:0][SlotW-1:0] tail_q;
+
+  // Burst being allocated
+  logic     [       SlotW-1:0]            burst_q;
+  logic     [KN_BEATS_MAX-1:0][SlotW-1:0] line_slot_q;
+  logic     [KN_BEATS_MAX-1:0][SlotW-1:0] line_slot;
+  logic     [       SlotW-1:0]            alloc_slot;
+  logic     [       SlotW-1:0]            burst_slot;
+  logic                                   create;
+  logic     [       SlotW-1:0]            pred_slot;
+  logic                                   pred_live;
+  desc_t                                  desc_wr;
+
+  // Burst on the R channel
+  logic                                   cur_valid_q;
+  logic     [       SlotW-1:0]            cur_slot_q;
+  logic     [        LenW-1:0]            cur_beat_q;
+  logic     [        ID_W-1:0]            cur_id_q;
+  logic                                   cur_err_q;
+  desc_t                                  desc_rd;
+  logic     [       DescW-1:0]            desc_rd_raw;
+  logic     [       SlotW-1:0]            cur_beat_slot;
+  logic                                   cur_ready;
+  logic                                   cur_issue;
+  logic                                   cur_last;
+
+  // Start of a burst
+  logic                                   issue_en;
+  logic     [       DEPTH-1:0]            eligible;
+  logic     [       DEPTH-1:0]            start_gnt;
+  logic     [       SlotW-1:0]            gnt_slot;
+  logic                                   bypass_ok;
+  logic                                   start_idle;
+  logic                                   start_arb;
+  logic                                   start_bypass;
+  logic                                   start;
+  logic     [       SlotW-1:0]            start_slot;
+
+  // Finish of a burst
+  logic                                   fin_valid;
+  logic                                   fin_multi;
+  logic     [       SlotW-1:0]            fin_slot;
+  logic     [       DEPTH-1:0]            fin_free;
+  logic     [        RsvW-1:0]            fin_lines;
+
+  logic     [      CountW-1:0]            rsv_count_q;
+
+  // R output register
+  logic                                   r_valid_q;
+  logic     [        ID_W-1:0]            r_id_q;
+  kn_resp_e                               r_resp_q;
+  logic                                   r_last_q;
+  logic                                   r_bypass_q;
+  logic                                   r_zero_q;
+  logic     [      DATA_W-1:0]            bypass_data_q;
+  logic     [      DATA_W-1:0]            ram_rdata;
+  logic                                   ram_re;
+  logic     [       SlotW-1:0]            ram_raddr;
+
+  // Free slot, lowest first
+  always_comb begin
+    alloc_slot = '0;
+    for (int slot = DEPTH - 1; slot >= 0; slot--) begin
+      if (free_q[slot]) alloc_slot = SlotW'(slot);
+    end
+  end
+
+  assign rob_split_alloc_slot_o = alloc_slot;
+
+  // Allocation and linking
+  assign create = split_rob_alloc_valid_i && split_rob_alloc_first_i;
+  assign burst_slot = split_rob_alloc_first_i ? alloc_slot : burst_q;
+  assign pred_slot = tail_q[split_rob_alloc_id_i];
+  assign pred_live = tail_valid_q[split_rob_alloc_id_i] && !(fin_valid && (fin_slot == pred_slot));
+
+  always_comb begin
+    line_slot = line_slot_q;
+    line_slot[split_rob_alloc_index_i] = alloc_slot;
+    desc_wr.len = split_rob_alloc_len_i;
+    desc_wr.lines_m1 = split_rob_alloc_index_i;
+    for (int unsigned beat = 0; beat < KN_BEATS_MAX; beat++) begin
+      if (LenW'(beat) <= split_rob_alloc_len_i) begin
+        desc_wr.beat_slot[beat] = line_slot[split_rob_alloc_beat_line_i[beat]];
+      end else begin
+        desc_wr.beat_slot[beat] = burst_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_q <= '0;
+      line_slot_q <= '0;
+    end else if (split_rob_alloc_valid_i) begin
+      burst_q <= burst_slot;
+      line_slot_q <= line_slot;
+    end
+  end
+
+  // Eligible bursts
+  assign issue_en = !r_valid_q || rob_r_ready_i;
+  assign eligible = wait_q & complete_q & head_q & present_q;
+
+  kn_rr_arb #(
+      .N(DEPTH)
+  ) u_start_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (eligible),
+      .gnt_o   (start_gnt),
+      .accept_i(start_arb)
+  );
+
+  always_comb begin
+    gnt_slot = '0;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (start_gnt[slot]) gnt_slot |= SlotW'(slot);
+    end
+  end
+
+  assign bypass_ok = buf_rob_valid_i && wait_q[buf_rob_slot_i] && complete_q[buf_rob_slot_i]
+      && head_q[buf_rob_slot_i];
+  assign start_idle = !cur_valid_q && issue_en;
+  assign start_arb = start_idle && (eligible != '0);
+  assign start_bypass = start_idle && (eligible == '0) && bypass_ok;
+  assign start = start_arb || start_bypass;
+  assign start_slot = start_arb ? gnt_slot : buf_rob_slot_i;
+
+  // Later beats of the current burst
+  assign desc_rd = desc_t'(desc_rd_raw);
+  assign cur_beat_slot = cur_err_q ? cur_slot_q : desc_rd.beat_slot[cur_beat_q[LreqW-1:0]];
+  assign cur_ready = cur_err_q || present_q[cur_beat_slot];
+  assign cur_issue = cur_valid_q && issue_en && cur_ready;
+  assign cur_last = (cur_beat_q == desc_rd.len);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      cur_slot_q <= '0;
+      cur_beat_q <= '0;
+      cur_id_q <= '0;
+      cur_err_q <= 1'b0;
+    end else if (start && !last0_q[start_slot]) begin
+      cur_valid_q <= 1'b1;
+      cur_slot_q <= start_slot;
+      cur_beat_q <= LenW'(1);
+      cur_id_q <= id_q[start_slot];
+      cur_err_q <= err_q[start_slot];
+    end else if (cur_issue) begin
+      cur_valid_q <= !cur_last;
+      cur_beat_q  <= cur_beat_q + 1'b1;
+    end
+  end
+
+  // Finish: free the slots and pass the head to the next burst of the ID
+  assign fin_valid = (start && last0_q[start_slot]) || (cur_issue && cur_last);
+  assign fin_multi = !start;
+  assign fin_slot  = start ? start_slot : cur_slot_q;
+
+  always_comb begin
+    fin_free  = '0;
+    fin_lines = RsvW'(1);
+    if (fin_valid) begin
+      fin_free[fin_slot] = 1'b1;
+      if (fin_multi) begin
+        for (int unsigned beat = 0; beat < KN_BEATS_MAX; beat++) begin
+          fin_free[desc_rd.beat_slot[beat]] = 1'b1;
+        end
+        fin_lines = RsvW'(desc_rd.lines_m1) + RsvW'(1);
+      end
+    end
+  end
+
+  // Reservation count
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsv_count_q <= CountW'(DEPTH);
+    end else if (split_rob_rsv_valid_i || fin_valid) begin
+      rsv_count_q <= rsv_count_q - (split_rob_rsv_valid_i ? CountW'(split_rob_rsv_lines_i) : '0)
+          + (fin_valid ? CountW'(fin_lines) : '0);
+    end
+  end
+
+  assign rob_split_rsv_ready_o = (rsv_count_q >= CountW'(MAX_LINES));
+
+  // Slot flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+      present_q <= '0;
+      wait_q <= '0;
+      complete_q <= '0;
+      head_q <= '0;
+      has_next_q <= '0;
+      is_tail_q <= '0;
+    end else begin
+      free_q <= free_q | fin_free;
+      if (split_rob_alloc_valid_i) begin
+        free_q[alloc_slot] <= 1'b0;
+        present_q[alloc_slot] <= split_rob_alloc_err_i;
+      end
+      if (buf_rob_valid_i) begin
+        present_q[buf_rob_slot_i] <= 1'b1;
+      end
+
+      if (start) begin
+        wait_q[start_slot] <= 1'b0;
+      end
+      if (fin_valid && has_next_q[fin_slot]) begin
+        head_q[next_q[fin_slot]] <= 1'b1;
+      end
+
+      if (create) begin
+        wait_q[alloc_slot] <= 1'b1;
+        complete_q[alloc_slot] <= 1'b0;
+        head_q[alloc_slot] <= !pred_live;
+        has_next_q[alloc_slot] <= 1'b0;
+        is_tail_q[alloc_slot] <= 1'b1;
+        if (pred_live) begin
+          has_next_q[pred_slot] <= 1'b1;
+          is_tail_q[pred_slot]  <= 1'b0;
+        end
+      end
+      if (split_rob_alloc_valid_i && split_rob_alloc_last_i) begin
+        complete_q[burst_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Slot payload
+  always_ff @(posedge clk_i) begin
+    if (create) begin
+      id_q[alloc_slot] <= split_rob_alloc_id_i;
+      err_q[alloc_slot] <= split_rob_alloc_err_i;
+      last0_q[alloc_slot] <= (split_rob_alloc_len_i == '0);
+    end
+    if (create && pred_live) begin
+      next_q[pred_slot] <= alloc_slot;
+    end
+    if (split_rob_alloc_valid_i && split_rob_alloc_err_i) begin
+      resp_q[alloc_slot] <= KN_RESP_SLVERR;
+    end
+    if (buf_rob_valid_i) begin
+      resp_q[buf_rob_slot_i] <= buf_rob_resp_i;
+    end
+  end
+
+  // Tail table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_q <= '0;
+    end else begin
+      if (fin_valid && is_tail_q[fin_slot]) begin
+        tail_valid_q[id_q[fin_slot]] <= 1'b0;
+      end
+      if (create) begin
+        tail_valid_q[split_rob_alloc_id_i] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (create) begin
+      tail_q[split_rob_alloc_id_i] <= alloc_slot;
+    end
+  end
+
+  // Descriptors, written with the last line and read at start
+  kn_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(DescW)
+  ) u_desc_ram (
+      .clk_i     (clk_i),
+      .pwr_down_i(1'b0),
+      .we_i      (split_rob_alloc_valid_i && split_rob_alloc_last_i),
+      .waddr_i   (burst_slot),
+      .wdata_i   (desc_wr),
+      .re_i      (start),
+      .raddr_i   (start_slot),
+      .rdata_o   (desc_rd_raw)
+  );
+
+  // Line data. The RAM read register is the R data register: a slot is read
+  // only when its beat is issued, and the read output holds until the next
+  // read.
+  assign ram_re = start_arb || (cur_issue && !cur_err_q);
+  assign ram_raddr = start_arb ? gnt_slot : cur_beat_slot;
+
+  kn_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(DATA_W)
+  ) u_data_ram (
+      .clk_i     (clk_i),
+      .pwr_down_i(1'b0),
+      .we_i      (buf_rob_valid_i),
+      .waddr_i   (buf_rob_slot_i),
+      .wdata_i   (buf_rob_data_i),
+      .re_i      (ram_re),
+      .raddr_i   (ram_raddr),
+      .rdata_o   (ram_rdata)
+  );
+
+  // R output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_id_q <= '0;
+      r_resp_q <= KN_RESP_OKAY;
+      r_last_q <= 1'b0;
+      r_bypass_q <= 1'b0;
+      r_zero_q <= 1'b0;
+    end else if (issue_en) begin
+      r_valid_q <= start || cur_issue;
+      if (start) begin
+        r_id_q <= id_q[start_slot];
+        r_resp_q <= start_bypass ? buf_rob_resp_i : resp_q[start_slot];
+        r_last_q <= last0_q[start_slot];
+        r_bypass_q <= start_bypass;
+        r_zero_q <= err_q[start_slot];
+      end else if (cur_issue) begin
+        r_id_q <= cur_id_q;
+        r_resp_q <= resp_q[cur_beat_slot];
+        r_last_q <= cur_last;
+        r_bypass_q <= 1'b0;
+        r_zero_q <= cur_err_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_bypass) begin
+      bypass_data_q <= buf_rob_data_i;
+    end
+  end
+
+  assign rob_r_valid_o = r_valid_q;
+  assign rob_r_id_o = r_id_q;
+  assign rob_r_resp_o = r_resp_q;
+  assign rob_r_last_o = r_last_q;
+  assign rob_r_data_o = r_zero_q ? '0 : (r_bypass_q ? bypass_data_q : ram_rdata);
+
+endmodule
