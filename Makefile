@@ -18,8 +18,12 @@ UNIT_BUILDS := common common_asap7 dist tagpipe mshr_mem ingress_data maint csr
 kn_top_FILES := rtl/kn_top.f
 kn_top_LINT_FILES := rtl/kn_checkers.f
 kn_top_TOP := kn_top
+# Elaboration reads the whole design at the layout size; at the full size
+# Yosys needs more memory than the machine has (see README.md)
+kn_top_ELAB_PARAMS := NUM_PORTS=2 NUM_CORE_PORTS=1 NUM_SLICES=2 NUM_SETS=256
 kn_top_asap7_FILES := rtl/kn_top_asap7.f rtl/common_asap7_sim.f
 kn_top_asap7_TOP := kn_top
+kn_top_asap7_ELAB_PARAMS := $(kn_top_ELAB_PARAMS)
 
 common_FILES := rtl/common.f
 common_LINT_FILES := rtl/common_checkers.f
@@ -103,7 +107,8 @@ elab: check-builds $(addprefix elab-,$(BUILDS))
 
 elab-%: check-builds
 	mkdir -p $(BUILD)/elab/$*
-	KN_ELAB_FILES="$($*_FILES)" KN_ELAB_TOP="$($*_TOP)" KN_ELAB_DIR=$(BUILD)/elab/$* \
+	KN_ELAB_FILES="$($*_FILES)" KN_ELAB_TOP="$($*_TOP)" KN_ELAB_PARAMS="$($*_ELAB_PARAMS)" \
+	  KN_ELAB_DIR=$(BUILD)/elab/$* \
 	  yosys -q -l $(BUILD)/elab/$*/yosys.log -c scripts/elab.tcl
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 

@@ -1,7 +1,8 @@
 # Elaboration checks: no latch outside the clock-gate wrapper, no combinational
 # loop, no multiply driven and no undriven net.
 #
-# KN_ELAB_FILES lists the .f files, KN_ELAB_TOP names the top module. With no
+# KN_ELAB_FILES lists the .f files, KN_ELAB_TOP names the top module and
+# KN_ELAB_PARAMS its parameters. With no
 # top, every module that nothing instantiates is elaborated with its default
 # parameters, which is how the primitives are checked.
 yosys -import
@@ -13,6 +14,12 @@ foreach file_list $::env(KN_ELAB_FILES) {
 }
 if {$top ne ""} {
   lappend read_args --top $top
+}
+# Top parameters as NAME=VALUE words
+if {[info exists ::env(KN_ELAB_PARAMS)]} {
+  foreach param $::env(KN_ELAB_PARAMS) {
+    lappend read_args -G $param
+  }
 }
 read_slang --ignore-assertions {*}$read_args
 
