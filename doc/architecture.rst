@@ -40,16 +40,18 @@ The line address PA[47:6] is split three ways. The slice index is an XOR fold of
 Distribution
 ============
 
-``kn_dist`` holds one front end per request port and the two networks. A front end accepts at most one AR and one AW per cycle. It checks the burst shape and answers the illegal ones itself (FIXED, more than four beats, AxSIZE above 6, a WRAP of three beats or unaligned, and malformed atomics), so no slice ever sees them. A served burst is cut into line requests, one for each run of beats in one line, and each line request is hashed to its slice and sent as one flit.
+``kn_dist`` holds one front end per request port and the two networks. A front end accepts at most one AR and one AW per cycle. It checks the burst shape and answers the illegal ones itself (FIXED, the reserved burst type 3, more than four beats, AxSIZE above 6, a WRAP of three beats or unaligned, and malformed atomics), so no slice ever sees them. An exclusive write whose bytes span two lines is also answered at the port, with OKAY, and nothing is sent, while such a read is sent as a normal read. A served burst is cut into line requests, one for each run of beats in one line, and each line request is hashed to its slice and sent as one flit.
 
-Each front end has a 128-slot read reorder buffer (ROB) and a 64-entry write-response tracker. A read burst reserves one ROB slot per line request when its AR is accepted, and a write burst reserves one tracker entry when its AW is accepted, so the handshake is simply held off when no space is left. W beats are taken only for a write whose AW has been accepted, which keeps the write data path in AW order.
+Each front end has a 128-slot read reorder buffer (ROB) and a 64-entry write-response tracker. A read burst reserves one ROB slot per line request when its AR is accepted. The AR is accepted only while at least 4 slots are unreserved, the most that one burst can need, so even a one-line burst waits while 1 to 3 are free. A write burst reserves one tracker entry when its AW is accepted, and the AW waits while no entry is free. W beats are taken only for the oldest accepted AW of the port, which keeps the write data path in AW order.
 
-Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Its beats then go out back to back, built from the slot of the line that holds each beat, and no other burst starts until its last beat has left. With no backlog, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path. A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement.
+The front end delimits a write burst by AWLEN and does not use WLAST. The bound checker ``kn_dist_chk`` compares the two. Strobes outside a beat's active lanes are dropped before the flit is built, and an atomic's strobes are replaced by its operand lanes. The stash bit of a flit is set only for a plain write (not an atomic) from an I/O port.
+
+Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Its beats then go out back to back, built from the slot of the line that holds each beat, and no other burst starts until its last beat has left. With no backlog, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path. A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement. The tracker entry is freed when its B enters the B output register, so it can be reused before BREADY.
 
 Networks and credits
 ====================
 
-Both networks are crossbars with credit flow control and one register stage each way. A source keeps a credit counter (``kn_credit_cnt``) for each destination buffer it can reach and sends a flit only when it holds a credit, and the destination returns the credit when it pops the entry. Every header and response buffer is at least as deep as the credit round trip, so one source can stream into one destination at a flit per cycle. Each destination serves its per-source buffers with a round-robin arbiter (``kn_rr_arb``).
+Both networks are crossbars with credit flow control and one register stage each way. A source keeps a credit counter (``kn_credit_cnt``) for each destination buffer it can reach and sends a flit only when it holds a credit, and the destination returns the credit when it pops the entry. Every header and response buffer is at least as deep as the credit round trip, so one source can stream into one destination at a flit per cycle. For example, the response buffer of each (port, slice) pair is 4 deep because that credit loop takes 4 cycles, and one slice can stream one line per cycle to one port. Each destination serves its per-source buffers with a round-robin arbiter (``kn_rr_arb``).
 
 The request network carries headers on one lane and write data on another. The header buffers at a slice are its ingress queues, a read FIFO and a write FIFO for each source port. The data of a write, atomic or stash (512 bits and 64 strobes) goes into a two-line data buffer for that port at the slice. When ingress picks the request, its line is copied into the slice's 32-line write-data buffer (WDB) and the data credit goes back. Two lines per port are less than a credit round trip, so one port can only write one slice at half a line per cycle, but several ports together still give the slice one write per cycle. Because only the pick writes it, the WDB has a single writer and can be a RAM.
 
@@ -63,9 +65,9 @@ Slice pipeline
 Ingress
 -------
 
-``kn_ingress`` picks at most one operation per cycle for the tag pipeline. Requests come from three queues, each a round-robin over port FIFOs. The read queue holds every port's read FIFO, the write queue holds the core ports' write FIFOs, and the stash queue holds the I/O ports' write FIFOs. The stash queue carries the I/O ports' ordinary writes too, so that the writes of one port stay in AW order. Internal operations have priority, in this order: ready replays, invalidations after a fill error, an empty slot asked for by a starving fill (see Fills), then maintenance, scrub, power and ECC-correction operations. The last group is limited to INTERNAL_SHARE slots in each aligned window of 16 cycles while any request waits. An empty queue costs no cycle, so a request that arrives is picked in the next cycle.
+``kn_ingress`` picks at most one operation per cycle for the tag pipeline. Requests come from three queues, each a round-robin over port FIFOs. The read queue holds every port's read FIFO, the write queue holds the core ports' write FIFOs, and the stash queue holds the I/O ports' write FIFOs. The stash queue carries the I/O ports' ordinary writes too, so that the writes of one port stay in AW order. Internal operations have priority, in this order: an empty slot asked for by ``kn_data`` (see Fills), ready replays, invalidations after a fill error, then maintenance, scrub, power and ECC-correction operations. The last group takes turns within a sliding window of 16 slots, which holds at most INTERNAL_SHARE of its picks. Ingress takes 0 to 16 and blocks the group completely at 0, although the register block refuses 0. Replays and fill-error invalidations are never limited. An empty queue costs no cycle, so a request that arrives is picked in the next cycle.
 
-Ingress also holds the token buckets of the partition regulators. A request whose partition has no positive balance is not picked, and because a port FIFO keeps its order, the requests behind it in that FIFO wait too. The bucket is charged when a miss commits in T4, so a throttled partition never holds MSHRs while it waits for tokens.
+Ingress also holds the token buckets of the partition regulators (``kn_regulator``). One bucket is refilled every 4 cycles in turn, so each of the 64 gets RATE tokens once per 256 cycles, capped at BURST. A configuration write refills the bucket to BURST. A request whose partition has no positive balance is not picked, and because a port FIFO keeps its order, the requests behind it in that FIFO wait too. The bucket is charged when a miss commits in T4, so a throttled partition never holds MSHRs while it waits for tokens. The balance can therefore go below zero by the misses already in flight.
 
 Each operation gets an age, a sequence number, when it is first picked, and it keeps that age through every replay until it commits.
 
@@ -100,26 +102,28 @@ Replay
 
 The pipeline never stalls for a hazard. The operation is replayed instead. It leaves T4 without committing anything, enters an 8-entry replay queue together with the event it waits for, and is picked again once that event has happened. These rules keep the order of operations on each line through replays.
 
-1. When an operation is replayed, every younger operation to the same line in the pipe is replayed too, in order.
+1. An operation is replayed for order when an older operation to its line ahead of it in T4 or T5 replays, when an older replay of its line is behind it (in T1, T2 or being picked), or when an older entry for its line is in the replay queue.
 2. An operation whose line matches an older replay-queue entry is replayed behind it. Only entries with a smaller age count, so an old operation is never held behind a younger one.
 3. Ingress picks a new operation only while the replay queue has a free entry for every pipeline stage.
 4. A resource freed while replayed operations wait for it (an MSHR, a secondary slot, a write-back entry) is held for the oldest of them, so a replay cannot starve.
 5. Every event that a replay waits for is produced outside the tag pipeline, so a replay cannot deadlock.
 
-A queue entry is ready only when its event has happened and no older entry for its line is still queued. An operation that is replayed a second time goes back into the queue with its original age and so stays ahead of the younger operations to its line. Without ages, a second replay put the older operation at the tail behind a younger one that could then commit first.
+A queue entry is ready only when its event has happened and no older entry for its line is still queued. An operation that is replayed a second time goes back into the queue with its original age and so stays ahead of the younger operations to its line. Without ages, a second replay put the older operation at the tail behind a younger one that could then commit first. Ages are 12 bits wide and are compared modulo 4,096.
 
-The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a set whose ways are all pending, and a line with a tracked memory write that it must wait for. A miss waiting for a free MSHR is woken when a fill is accepted from memory, not when the entry retires, so it arrives in T4 just as the entry frees.
+The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, a write to a line whose no-allocate MSHR has no reserved memory write, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a victim way whose row is locked by a read-modify-write, and a line with a tracked memory write that it must wait for. RMW-locked ways stay victim candidates, and the miss replays only when the choice lands on a locked one. A set whose candidates are all pending is no replay cause, because that miss is served without allocation.
+
+A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. A miss waiting for a free MSHR is woken when a fill is accepted from memory, not when the entry retires, so it arrives in T4 just as the entry frees.
 
 The invalidation that an MSHR sends after a fill error carries the MSHR index. It is exempt from rules 1 to 3 and from the pending check on its own line, because the operations replayed on that line are waiting for the very MSHR that waits for it.
 
 Misses, fills and evictions
 ===========================
 
-A miss that allocates chooses its victim in T3 and writes the new tag in T4, already marked clean or dirty as the operation will leave it. Its MSHR keeps the line pending until the fill has been written to the data bank. Every later operation on a pending line becomes a secondary of the MSHR (at most 8, kept in arrival order). Victim choice leaves out ways holding a pending line, which T2 finds with a set match on the MSHR table. A dirty victim gets a write-back entry and its data is read from the bank in T5, and the fill is written to that way only after that read.
+A miss that allocates chooses its victim in T3 and writes the new tag in T4, already marked clean or dirty as the operation will leave it. Its MSHR keeps the line pending until the fill has been written to the data bank. Every later operation on a pending line becomes a secondary of the MSHR (at most 8, kept in arrival order). A write appended to an allocating MSHR marks the pending way dirty. Victim choice leaves out ways holding a pending line, which T2 finds with a set match on the MSHR table. A dirty victim gets a write-back entry and its data is read from the bank in T5, and the fill is written to that way only after that read.
 
-``kn_mshr`` has 64 entries with a line CAM, and the entry index is the memory ARID. A secondary is appended in T4 against the entry state of that same cycle, and the fill merge accepts an append from that cycle before it closes the list, so no secondary can be added after the walk. When the fill arrives, the merge in ``kn_data`` walks the secondaries in order, one per cycle. A write merges its bytes from the WDB, a read is answered with the line as merged so far, and an atomic runs the ALU. The merged line is written to the bank with fresh ECC, and the entry retires only after that write, so a younger hit can never read the bank before the fill.
+``kn_mshr`` has 64 entries with a line CAM, and the entry index is the memory ARID. A secondary is appended in T4 against the entry state of that same cycle, and the fill merge accepts an append from that cycle before it closes the list, so no secondary can be added after the walk. When the fill arrives, the merge in ``kn_data`` walks the secondaries in order, one per cycle. A write merges its bytes from the WDB, a read is answered with the line as merged so far, and an atomic runs the ALU. The merged line is written to the bank with fresh ECC, and the entry retires only after that write, so a younger hit can never read the bank before the fill. ``kn_mshr`` keeps up to 4 closed lists waiting for the merge. ``kn_data`` may start the next merge in the cycle that pops the last element of the previous list, and merge results retire entries in the order in which their lists closed. This overlap is what lets fills reach 0.70 lines per cycle.
 
-A write waiting in an MSHR keeps its WDB line until the merge, so at most 32 of the 64 misses can be fetch-merge writes. Reads and full-line writes do not have this limit. A full-line write or stash that allocates takes no MSHR and reads no memory. A no-allocate miss still takes an MSHR, answers its readers, writes the merged bytes to memory, and retires without installing the line.
+A write waiting in an MSHR keeps its WDB line until the merge, so at most 32 of the 64 misses can be fetch-merge writes. Reads and full-line writes do not have this limit. A full-line write or stash that allocates takes no MSHR and reads no memory. A no-allocate write or stash miss is written around and takes no MSHR either. A no-allocate read miss takes a no-allocate MSHR, answers its readers and retires without installing the line. A no-allocate atomic miss takes a no-allocate MSHR with a memory write entry reserved in T4, and the merge sends the line to that entry. The line is sent even when nothing merged or the fill failed, then with all strobes clear, and ``kn_mem`` sends that write to memory as it is so that both entries are released.
 
 Writes are acknowledged at one of three points. A write that allocates with a fetch, or that joins an MSHR, is acknowledged by the fill merge with the fill's response, like an atomic. A partial write hit is acknowledged after its read-modify-write has checked the ECC, with the response that check gives, from the acknowledgement entry reserved in T4. Full-line write hits and write-arounds are acknowledged in T4. Acknowledging a fetching write in T4 would let the tracker entry be reused before a failing fill sent a second acknowledgement, and acknowledging a partial hit in T4 would report OKAY for a write that finds an uncorrectable granule.
 
@@ -130,15 +134,17 @@ Fills
 
 A fill write takes a bank cycle that no tag-pipeline operation uses. Under a steady stream of hits to one bank there might be no such cycle, so a fill that has waited 16 cycles for its bank asks ingress for one empty pick slot. The empty slot reaches the banks six cycles later and the oldest waiting fill takes it. A fill therefore waits at most about 24 cycles for its bank, and this bound is part of the MSHR retirement bound.
 
+``kn_data`` also uses the empty slot as backpressure. It asks for empty pick slots while any of its bank queues (8 deep) holds 2 or more operations. A partial write takes two bank cycles, so without this a stream of partial writes to one bank would overflow its queue.
+
 Memory ordering
 ===============
 
 ``kn_mem`` is the AXI4 master of the slice. It issues one read per MSHR (64 outstanding) and keeps a 32-entry write-back data buffer for evictions and write-arounds and a 64-entry write-tracking table, whose index is the AWID, that holds each write's line address from AW until B. A data entry is freed as soon as its W beat is accepted. AXI orders nothing across IDs, so two rules keep memory consistent.
 
 1. At most one memory transaction per line is outstanding. A write waits for an older write to the same line, and a read waits while a write to its line is tracked.
-2. A miss whose line has write-back entries takes its fill from the youngest of them when that entry holds the whole line with every strobe set, and then reads no memory. Otherwise it waits until every write to the line has its B and then reads memory. An entry matched for forwarding is pinned from the T2 match until the copy is done. Its W may be sent meanwhile, but the entry is not freed or reused before the copy.
+2. A miss whose line has write-back entries takes its fill from the youngest of them when that entry holds the whole line with every strobe set and its W has not been accepted yet, and then reads no memory. Otherwise it waits until every write to the line has its B and then reads memory. An entry matched for forwarding is pinned from the T2 match until the copy is done. Its W may be sent meanwhile, but the entry is not freed or reused before the copy.
 
-A memory read error goes back to the requesters as described above. A memory write error is reported to ``kn_csr`` with the line address. The partition's byte counter is advanced at each AR and AW handshake.
+A memory read error goes back to the requesters as described above. Read errors are logged as ``KN_ERR_MEM_RD`` and write errors as ``KN_ERR_MEM_WR``, both with the line address. The partition's byte counter is advanced at each AR and AW handshake.
 
 Data array and ECC
 ==================
@@ -149,18 +155,18 @@ Each data granule is a 72-bit SECDED codeword (``kn_secded_enc``, ``kn_secded_de
 
 Tag entries use the same kind of code over the payload valid, dirty, stash, partition and tag, in that order from bit 0, followed by seven check bits. A correctable tag error is fixed in T1 for the lookup and written back in T4 by the operation that found it. An uncorrectable one makes the operation return SLVERR, invalidates the way and is reported, except in a pending way, which is repaired from its MSHR.
 
-Error events go from each slice to ``kn_csr`` on the event bus. Each slice raises a strobe per counter kind every cycle, so the counters in ``kn_csr`` can add up to ``NUM_SLICES`` events in one cycle and never miss one. The records travel separately and may be dropped when the log is full, which sets the overflow flag.
+Error events go from each slice to ``kn_csr`` over one valid and ready port. ``kn_data`` and ``kn_tagpipe`` each hold their events in a 4-entry FIFO, because neither can stall, and an arbiter in ``kn_slice`` passes one event at a time from them and from ``kn_mem``. A data event carries set, way and granule with line address 0, because data errors are logged by set and way.
 
-ECC injection is done at the RAM write ports of the slice named in ECC_INJECT. The mask of bits to flip is XORed into the codeword of the next data-row write (in the chosen granule) or the next tag entry write (in the lowest way written), and the slice tells ``kn_csr`` to clear ARM.
+ECC injection is done at the RAM write ports of the slice named in ECC_INJECT. The mask of bits to flip is XORed into the codeword of the next data-row write (in the chosen granule) or the next tag entry write (in the lowest way written), and the slice tells ``kn_csr`` to clear ARM. In a data row, bits 0 to 511 are the data (granule g at bits 64g to 64g + 63) and bit 512 + 8g + j is check bit j of granule g. ``kn_csr`` maps the register's GRANULE and bit position onto this numbering, so positions 0 to 63 are data bits of the granule and 64 to 71 its check bits.
 
 Replacement and partitions
 ==========================
 
-The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the first candidate with the highest RRPV, aging only the candidates. Hits set RRPV to 0 and allocations insert at the RRPV of the allocation hint.
+The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the first candidate with the highest RRPV, aging only the candidates. Every read or write hit sets RRPV to 0 unless it carries the no-allocate hint, and allocations insert at the RRPV of the allocation hint.
 
-Each slice holds a copy of the 64-entry partition table (way mask, capacity quota, stash quota, regulator rate, burst and enable) in a small 1R1W RAM read in T1. Next to it are the per-partition occupancy, stash occupancy, hit, miss and memory-byte counters and the token buckets. ``kn_csr`` broadcasts table writes to every slice and holds PREADY low until every slice has taken the write.
+Each slice holds a copy of the 64-entry partition table (way mask, capacity quota, stash quota, regulator rate, burst and enable) in a small 1R1W RAM read in T1. Next to it are the per-partition occupancy, stash occupancy, hit, miss and memory-byte counters and the token buckets. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state.
 
-Quota enforcement needs one rule the original plan lacked. A partition at its quota may only replace its own lines, and replacing one with another does not lower its occupancy, so a lowered quota or a moved mask could leave a partition stuck with lines it can never shed. We therefore let a miss of a partition that is above its quota, or at its quota with none of its lines among the candidates but some in other ways of the set, evict one of its own lines in the set (outside the mask first) and then be served without allocation. Occupancy falls by one on each such miss until it reaches the quota.
+Quota enforcement needs one rule the original plan lacked. A partition at its quota may only replace its own lines, and replacing one with another does not lower its occupancy, so a lowered quota or a moved mask could leave a partition stuck with lines it can never shed. We therefore let a miss of a partition that is above its quota, or at its quota with none of its lines among the candidates but some in other ways of the set, evict one of its own lines in the set and then be served without allocation. The lowest own line outside the mask goes first, then the lowest inside it, with no aging. A write or atomic served without allocation in that case evicts only a clean own line, because an operation allocates at most one memory write and its write-around already takes it. Occupancy falls by one on each such miss until it reaches the quota.
 
 Stashing
 ========
@@ -177,12 +183,14 @@ The 64 monitors of a slice are a small CAM keyed by port and AXI ID holding a li
 Maintenance
 ===========
 
-``kn_maint`` turns a command into tag-pipeline operations, one way per operation, so maintenance is ordered against traffic like any request. A range of fewer lines than a slice holds is walked by address, each slice taking the lines that hash to it. A larger range, a partition and all lines are walked by set and way. An operation that meets a pending line or a line with a write-back or tracked write replays. The command completes when every slice has walked its share and every write that was tracked when the command started, or that the command caused, has its B. Without the second condition a clean could complete while a dirty line still sat in the write-back buffer behind memory backpressure.
+``kn_maint`` turns a command into tag-pipeline operations, one way per operation, so maintenance is ordered against traffic like any request. A range of fewer lines than a slice holds is walked by address. Exactly one line of each aligned group of ``NUM_SLICES`` lines hashes to the slice, so the slice tests one candidate line per group and walks N lines in about N / ``NUM_SLICES`` cycles. A larger range, a partition and all lines are walked by set and way. Such a walk acts only on lines inside the scope of the active command, which the tag pipeline compares with the command held by ``kn_maint``. An operation that meets a pending line or a line with a write-back or tracked write replays. The command completes when every slice has walked its share and every write that was tracked when the command started, or that the command caused, has its B. Without the second condition a clean could complete while a dirty line still sat in the write-back buffer behind memory backpressure. Each slice reports completion as a level that clears when a command starts, and ``kn_csr`` counts rising edges, so a level left high by the previous command is never taken for the current one.
+
+``kn_maint`` runs one job at a time. A power change goes one way at a time, and a command and a power change never overlap. A command started during a power-down flush is queued and runs once the way being flushed is done.
 
 Scrubber
 --------
 
-The scrubber in ``kn_maint`` walks the set and way pointer at the programmed interval, skipping pending and powered-down ways. A step is a tag-pipeline operation that checks the set's tags and then reads the data row of its way. It corrects single-bit errors through an ECC-correction RMW and reports everything it finds.
+The scrubber in ``kn_maint`` walks the set and way pointer at the programmed interval, skipping pending and powered-down ways. The interval is counted from when a step is presented to ingress. A step is a tag-pipeline operation that checks the set's tags and then reads the data row of its way. It corrects single-bit errors through an ECC-correction RMW and reports everything it finds.
 
 Way power-down
 --------------
@@ -194,10 +202,14 @@ Register block
 
 ``kn_csr`` is the APB4 slave. It holds the registers, the partition table master copy, the error counters and the 8-record error log, and it drives ``irq_o``. Three buses connect it to the slices. The configuration bus broadcasts partition table writes and the maintenance, power, scrub, share and injection settings. The status bus carries one monitor read at a time to the selected slice, and PREADY stays low until the answer returns. The event bus carries error events and completion flags from the slices.
 
+Plain registers answer with no wait state. The master copy of the partition table lives in a 64-entry RAM that is filled with the defaults during the initialization window, and a table write takes one wait state to read, merge and write the entry.
+
+The error log takes slice events in batches. The slices requesting when a batch opens are served one per cycle in slice order before any later request, so the records of one cycle enter the log in slice order and every slice is served within ``NUM_SLICES`` cycles. Each event taken is counted, and its record is dropped with the overflow flag set when the log is full.
+
 Reset and initialization
 ========================
 
-Control state is reset asynchronously and nothing relies on initial values. After reset each slice writes every tag entry invalid, one set per cycle in all sixteen way RAMs at once (2,048 cycles at the full size, 256 at the layout size), and writes all 64 entries of its partition table copy with the reset values. The partition table is a RAM with no reset, so without this step a slice would start with undefined masks and quotas. The slice returns no request-network credits until both are done, and ``kn_dist`` holds its ready signals low until every slice reports done, so no port accepts a transfer that the logic behind it cannot take. ``kn_csr`` holds APB accesses over the same interval.
+Control state is reset asynchronously and nothing relies on initial values. After reset each slice writes every tag entry invalid, one set per cycle in all sixteen way RAMs at once (2,048 cycles at the full size, 256 at the layout size), and writes all 64 entries of its partition table copy with the reset values. The partition table is a RAM with no reset, so without this step a slice would start with undefined masks and quotas. The slice returns no request-network credits until both are done, and ``kn_dist`` opens its ready signals one cycle after every slice reports done, so no port accepts a transfer that the logic behind it cannot take. ``kn_csr`` holds APB accesses over the same interval.
 
 Budgets
 =======
@@ -244,7 +256,7 @@ This leaves one cycle of margin against the limit, so no stage can be added on t
 Throughput
 ----------
 
-A hit uses one tag-pipeline slot and one bank access, and the four banks also carry fills and victim reads. A miss uses one tag-pipeline slot, because fills do not enter the pipe. To sustain 0.70 misses per cycle with 64 MSHRs, each entry must be allocated again within 64 / 0.70 = 91 cycles of its previous allocation, including the re-entry of the miss waiting for it. With an 80-cycle memory that leaves 11 cycles for the slice, which is why a waiting miss is woken when the fill arrives. With every victim dirty at 0.50 misses per cycle, about 0.50 x 90 = 45 writes wait for their B, within the 64-entry tracking table, while each write-back data entry is held for only a few cycles.
+A hit uses one tag-pipeline slot and one bank access, and the four banks also carry fills and victim reads. A miss uses one tag-pipeline slot, because fills do not enter the pipe. To sustain 0.70 misses per cycle with 64 MSHRs, each entry must be allocated again within 64 / 0.70 = 91 cycles of its previous allocation, including the re-entry of the miss waiting for it. With an 80-cycle memory that leaves 11 cycles for the slice, which is why a waiting miss is woken when the fill arrives. The mshr unit test measures 90 cycles at full load with an 80-cycle memory. With every victim dirty at 0.50 misses per cycle, about 0.50 x 90 = 45 writes wait for their B, within the 64-entry tracking table, while each write-back data entry is held for only a few cycles.
 
 For the 2:1 hit mix, a partial write costs two bank accesses, so the four banks see about (2/3 x 1 + 1/3 x 2) / 4 = 0.33 accesses per bank per cycle at one operation per cycle, leaving room for fills.
 
@@ -280,4 +292,26 @@ RAMs
      - chosen by the designers
      - RAM wrapper where one writer per cycle is enough
 
-Every RAM sits behind ``kn_ram_1rw`` or ``kn_ram_1r1w``. The simulation build uses behavioral models, and the ASAP7 build tiles the platform's fakeram (1RW, no write mask) and fakeregfile (1R1W) macros. The layout build is about 2 x 150,000 cells plus macros, more than one layout run can handle, so ``make pnr`` lays it out unit by unit from one config and SDC with each unit kept under about 40,000 cells. Full-size synthesis keeps the hierarchy so that ``kn_slice`` is synthesized once.
+Every RAM sits behind ``kn_ram_1rw`` or ``kn_ram_1r1w``. The simulation build uses behavioral models, and the ASAP7 build tiles the platform's fakeram (1RW, no write mask) and fakeregfile (1R1W) macros. The layout build is about 2 x 150,000 cells plus macros, more than one layout run can handle, so ``make pnr`` lays it out unit by unit from one config and SDC with each unit kept under about 40,000 cells. Full-size synthesis keeps the hierarchy so that ``kn_slice`` is synthesized once. Yosys needs more memory than the build machine has to elaborate the full-size top, so the elaboration check runs at the layout size.
+
+Known deviations
+================
+
+The RTL does not yet keep the specification rules below in the cases given. The specification stays as written, and the RTL is to be brought in line with it.
+
+.. list-table:: Known deviations
+   :header-rows: 1
+   :widths: 55 45
+
+   * - case in the RTL
+     - rule not yet kept
+   * - ``kn_data`` drops a data error event when its 4-entry event FIFO is full, and ``kn_tagpipe`` drops a tag error record once 4 are waiting. A burst of errors therefore leaves the error counters low.
+     - Every detected error event increments exactly one counter, and counters never miss an event (*Knighton-LLC interface*, Error counters and error log).
+   * - ``kn_data`` also drops an ECC-correction request when its correction FIFO is full. The single-bit error then stays in the row until a later access or the scrubber finds it again.
+     - A single-bit data error is followed by an ECC correction that writes the line back (*Knighton-LLC interface*, ECC at the ports).
+   * - A replay-queue entry compares 12-bit ages, and the compare goes wrong once an entry has waited more than 2,047 picks.
+     - Same-line order holds through replays, and an old operation is never held behind a younger one (Replay).
+   * - A write or atomic that joins an MSHR clears the monitors of its line in T4, before the fill returns, so it clears them even when the fill fails.
+     - A write merged into a fill that fails is not performed and clears no monitor (*Knighton-LLC interface*, Exclusive accesses).
+   * - An exclusive read miss sets its monitor in T4, before the fill returns, and the monitor stays set when the fill fails.
+     - An exclusive read whose fill fails sets no monitor (*Knighton-LLC interface*, Exclusive accesses).

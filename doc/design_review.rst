@@ -2,7 +2,7 @@
 Knighton-LLC design review
 ==========================
 
-The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. They walked concrete cases through it, recomputed its budgets, and reported only faults they could demonstrate. Every finding below was fixed in the plan, and no requirement was relaxed. The fixes are described in *Knighton-LLC microarchitecture* and their visible effects in *Knighton-LLC interface*. The last column names the test or run that must cover each case, and none of them has been written yet.
+The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. They walked concrete cases through it, recomputed its budgets, and reported only faults they could demonstrate. Every finding of the two reviews was fixed in the plan, and no requirement was relaxed. The fixes are described in *Knighton-LLC microarchitecture* and their visible effects in *Knighton-LLC interface*. In the review tables the last column names the test or run that must cover each case, and none of them had been written when the plan was fixed.
 
 First review
 ============
@@ -142,6 +142,26 @@ The second review walked the amended plan again. The plan held all six faults be
      - During tag initialization every slice writes all 64 partition entries with the reset values before it returns any credit.
      - reset test ``test_first_cycle_after_reset`` (random initial state, a request in the first cycle after initialization, default partition behaviour checked), not written yet
 
+Found during design
+===================
+
+Unit design and unit testing found the fault below in a rule of the reviewed plan. It was fixed in the RTL and in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 26 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - Five operations to one line meet in the tag pipeline while the MSHR table is full. Replay rule 1 as first written replays every younger operation to the line behind a replayed one, so each replay causes the next and the five replay one another forever.
+     - hang
+     - An operation replays for order only if an older operation to its line ahead of it in T4 or T5 replays, an older replay of its line is behind it (in T1, T2 or being picked), or an older entry for its line is in the replay queue.
+     - tagpipe unit test ``storm_full_tables``
+
 Decisions
 =========
 
@@ -166,7 +186,7 @@ The plan was silent or loose on the points below, and the specification settles 
    * - hints
      - The no-allocate hint overrides the stash hint. Atomics follow the allocation rules of partial writes, so a no-allocate atomic miss writes its result to memory.
    * - regulator
-     - Balance in 1/256 token, RATE added per cycle (tokens per 256 cycles, 1 to 256), capped at BURST tokens (1 to 4,095), one token per counted miss charged at commit, no pick while the balance is not positive, refilled to BURST on every write.
+     - Balance in whole tokens. The buckets are refilled in turn, one every 4 cycles, so each gets RATE tokens (1 to 256) once per 256 cycles, capped at BURST tokens (1 to 4,095). One token is charged per counted miss at commit, nothing is picked while the balance is not positive, and every write refills the bucket to BURST.
    * - counters
      - Hit or miss is decided by tag match (pending lines are hits) at commit and counted once per line request. Memory bytes count 64 per transaction at the address handshake, fills and write-arounds for the requester and write-backs for the line's owner.
    * - uncorrectable pattern
@@ -178,7 +198,7 @@ The plan was silent or loose on the points below, and the specification settles 
    * - uncorrectable tag
      - Any uncorrectable tag in the looked-up set, outside a pending way, gives SLVERR even if another way hits. This keeps the rule simple at the cost of one extra failed request.
    * - scrubber and share
-     - The scrubber is off after reset with an interval of 1,024 cycles. Internal operations get at most INTERNAL_SHARE of every aligned 16-cycle window while requests wait (reset 4).
+     - The scrubber is off after reset with an interval of 1,024 cycles, counted from the cycle a step is offered. Internal operations get at most INTERNAL_SHARE picks (reset 4) in any 16 consecutive cycles, whether or not requests wait.
    * - power changes
      - A WAY_POWER write is refused while a change is in progress. Partition masks are not changed by power changes.
    * - initialization bound

@@ -131,7 +131,7 @@ Every request-port signal is a packed array indexed by port, for example ``input
    * - ``s_axi_wdata_i``, ``s_axi_wstrb_i``, ``s_axi_wlast_i``
      - in
      - 512, 64, 1
-     - write data, byte strobes, last beat
+     - write data, byte strobes, last beat (not used, see Bursts)
    * - ``s_axi_bvalid_o``, ``s_axi_bready_i``
      - out, in
      - 1, 1
@@ -283,7 +283,7 @@ ARUSER and AWUSER carry the same fields. The stash hint and the atomic opcode ex
      - reserved
      - ignored
 
-A read with the no-allocate hint that misses fetches the line for its reader without keeping it. A write with the no-allocate hint is written in place on a hit and written around to memory on a miss. The no-allocate hint overrides the stash hint. AxCACHE, AxPROT, AxQOS and AxREGION have no effect, because a memory-side cache is transparent to them.
+A read with the no-allocate hint that misses fetches the line for its reader without keeping it. A write or stash with the no-allocate hint is written in place on a hit and written around to memory on a miss. An atomic with the no-allocate hint that misses fetches the line, applies the operation and writes the result to memory without keeping the line. The no-allocate hint overrides the stash hint. AxCACHE, AxPROT, AxQOS and AxREGION have no effect, because a memory-side cache is transparent to them.
 
 Address mapping
 ===============
@@ -303,7 +303,9 @@ For example, a WRAP read of 4 beats of 32 bytes at 0x1060 visits 0x1060, 0x1000,
 
 Write data uses the byte lanes of its address (lane = address[5:0]), as AXI4 places it. A byte is written only if its strobe is set and its lane lies inside the beat's active bytes, so strobes outside the active bytes are ignored. A line request is a full-line write when its beats together write all 64 bytes of the line, and a partial write otherwise. A partial write with no strobe set is still performed as a write of no bytes. Each R beat carries the whole line that holds its address, with every byte on its own lane, so the active bytes are where AXI4 puts them and the other lanes hold the rest of the line.
 
-A port accepts W beats only for a write whose AW it has already accepted. It reserves a slot of its 128-line read reorder buffer for every line request of a read burst and one entry of its 64-entry write-response tracker for every write burst, and it holds ``arready`` or ``awready`` low while it cannot reserve them. A port therefore has at most 128 read line requests and 64 write bursts outstanding.
+A port accepts W beats only for the oldest write whose AW it has accepted and whose beats are not all in. It takes the number of beats from AWLEN and does not use WLAST, which the master must still set on exactly the last beat as AXI4 requires.
+
+A port reserves a slot of its 128-line read reorder buffer for every line request of a read burst and one entry of its 64-entry write-response tracker for every write burst. It accepts an AR only while at least 4 slots are free, whatever the length of the burst, so even a one-line read waits while only 1 to 3 slots are free. It accepts an AW only while a tracker entry is free. A tracker entry is freed when its B is presented, before the B handshake. A port therefore has at most 128 read line requests outstanding and at most 64 write bursts whose B has not been presented.
 
 Responses
 =========
@@ -388,7 +390,7 @@ As a CAS example, a 64-bit CAS of the doubleword at 0x4000_0010 in partition 5 u
 Exclusive accesses
 ==================
 
-Each slice holds 64 exclusive monitors. A monitor is keyed by request port and AXI ID and holds one line address. An exclusive read whose bytes lie in one line sets the monitor of (port, ARID) in the line's slice to that line, reusing the pair's monitor in that slice if it has one and otherwise taking a free monitor. When all 64 are in use the least recently set monitor is replaced. Any write, atomic or stash to a line that is performed (as a hit, an allocation or a write to memory) clears every monitor on that line, whichever port and ID it came from, including the monitor that a successful exclusive write used. A write that is not performed, such as a failed exclusive write or a write rejected for an uncorrectable tag, clears nothing. Maintenance, scrub, fills and evictions leave the monitors alone.
+Each slice holds 64 exclusive monitors. A monitor is keyed by request port and AXI ID and holds one line address. An exclusive read whose bytes lie in one line sets the monitor of (port, ARID) in the line's slice to that line, reusing the pair's monitor in that slice if it has one and otherwise taking a free monitor. Only when all 64 are in use is the least recently set monitor replaced. An exclusive read whose fill fails gets the memory's response and sets no monitor. Any write, atomic or stash to a line that is performed (as a hit, an allocation or a write to memory) clears every monitor on that line, whichever port and ID it came from, including the monitor that a successful exclusive write used. A cleared monitor is free again. A write that is not performed clears nothing. Examples are a failed exclusive write, a write rejected for an uncorrectable tag and a write merged into a fill that fails. Maintenance, scrub, fills and evictions leave the monitors alone.
 
 An exclusive write succeeds when the monitor of (port, AWID) in the line's slice holds the line. The check is made at line granularity and does not compare the size of the earlier read. Because monitors live in slices, a pair that has made exclusive reads to lines in two slices holds a monitor in each, and an exclusive write to either line can succeed. Software that pairs each exclusive write with the exclusive read just before it on the same ID sees normal AXI4 exclusive behaviour.
 
@@ -429,7 +431,7 @@ Two requests to one line always meet in the same slice, which serializes them. T
    * - atomic and a write, or two atomics, to one line
      - order free. Each atomic reads and writes the line in one step, and its old value includes every request applied before it.
    * - stash, or any write, to a line with a pending miss
-     - the request joins the miss and is applied to the fetched line in arrival order. Its B carries the fill's response.
+     - the request joins the miss and is applied to the fetched line in arrival order. Its B carries the fill's response. If the pending miss is a read with the no-allocate hint, the write, stash or atomic instead waits until that read has completed and is then served on its own.
    * - read of a line whose dirty victim is still waiting to be written to memory
      - the read gets the latest data, either forwarded from the write-back entry or read from memory after that write completes
    * - maintenance and traffic on one line
@@ -467,9 +469,9 @@ The memory sees these transactions:
    * - write-around
      - a write that misses and does not allocate (I/O write without stash hint, stash over its quota, no-allocate hint, no allocation candidate). It carries the request's own bytes and strobes.
    * - no-allocate merge
-     - a no-allocate miss that merged writes or atomics into the fetched line writes the changed bytes back, with the strobes of those bytes
+     - an atomic miss with the no-allocate hint, after its fill. Its data is the merged line, and its strobes are set for the atomic's operand bytes and the bytes of the writes that joined the miss. If the fill failed or nothing was merged, the write is still sent with every strobe clear.
 
-A full-line write or stash that allocates does not read memory, and neither does a miss whose line is forwarded from the youngest write-back entry holding that whole line. A memory read error (RRESP SLVERR or DECERR) is passed to every request that waited for the line, the writes merged into that fill are dropped, the line is not kept, and the error is counted and logged with the line address. A memory write error (BRESP other than OKAY) is counted and logged with the line address. Its data may be lost, and the request that caused it has already been answered.
+A full-line write or stash that allocates does not read memory, and neither does a miss whose line is forwarded from the youngest write-back entry of that line. Forwarding happens only when that entry holds the whole line and its W has not yet been accepted by the memory. Otherwise the miss waits until every write of the line has its B and then reads memory. A memory read error (RRESP SLVERR or DECERR) is passed to every request that waited for the line, the writes merged into that fill are dropped, the line is not kept, and the error is counted and logged with the line address. A memory write error (BRESP other than OKAY) is counted and logged with the line address. Its data may be lost, and the request that caused it has already been answered.
 
 After a clean or clean-and-invalidate command completes, every line in its scope that was dirty when the command started, and not written since, has been written to memory and has its B. In particular, after a clean of all lines that starts when no request is in flight, memory holds the latest value of every byte, except bytes of granules with an uncorrectable error.
 
@@ -504,14 +506,16 @@ Every request carries a partition ID in AxUSER[5:0], and every line in a slice r
 Victims
 -------
 
-A miss of partition p that may allocate picks its victim among the candidates, which are the ways in p's mask that are powered and do not hold a pending line. An invalid candidate is taken first (the lowest one), and otherwise the first candidate with the largest RRPV, after aging the candidates as 2-bit RRIP does. The quota then applies as follows.
+A miss of partition p that may allocate picks its victim among the candidates, which are the ways in p's mask that are powered and do not hold a pending line. An invalid candidate is taken first (the lowest one), and otherwise the first candidate with the largest RRPV, after aging the candidates as 2-bit RRIP does. Every read or write hit, atomics and stashes included, sets the line's RRPV to 0 unless the request carries the no-allocate hint. The quota then applies as follows.
 
 * Below its quota, p allocates in any candidate.
 * At its quota, p may only replace one of its own lines among the candidates. If it has none there but owns lines in other powered, not pending ways of the set, it evicts one of those and the miss is served without allocation.
 * Above its quota, which happens after the quota is lowered, p evicts one of its own lines in the set (a way outside its mask first) and the miss is served without allocation.
 * With no candidate and no own line to evict, the miss is served without allocation.
 
-An allocation therefore never raises occupancy above the quota, and a partition above its quota loses one line per miss in a set where it owns one. A line in a way that p's mask no longer includes still hits and is written in place, and it leaves when it is replaced or evicted as above. A miss served without allocation behaves as with the no-allocate hint.
+The own line evicted in the second and third case is the lowest own way outside p's mask, or the lowest own way inside it when there is none outside, whatever the RRPVs. A write or atomic in these cases evicts only a clean own line, because its own write to memory already takes the one memory write that an operation may start. When every such own line is dirty, it evicts nothing.
+
+An allocation therefore never raises occupancy above the quota, and a partition above its quota loses one line per read miss in a set where it owns one. A line in a way that p's mask no longer includes still hits and is written in place, and it leaves when it is replaced or evicted as above. A miss served without allocation behaves as with the no-allocate hint. For example, a partial core write in a set with no candidate is written around to memory and answered OKAY, and a memory error on that write-around is only logged.
 
 Counters
 --------
@@ -521,9 +525,9 @@ A line request is counted once, when its slice commits it, as a hit if its tag m
 Regulator
 ---------
 
-Each slice keeps one token bucket for each partition. Its balance is kept in units of 1/256 token and is signed. While the regulator is enabled, the slice adds RATE to the balance every cycle and caps it at BURST x 256. Every miss of the partition (as counted above) takes one token (256 units) when it commits. The slice picks no new request of the partition while its balance is zero or below, but replays of requests already picked go on. A write of PART_REGULATOR sets the balance to BURST x 256 in every slice, and a disabled regulator admits every request.
+Each slice keeps one token bucket for each partition, with a signed balance in whole tokens. The slice refills the 64 buckets in turn, one every 4 cycles, so each bucket gets RATE tokens once every 256 cycles and is then capped at BURST. Every miss of the partition (as counted above) takes one token when it commits. While the regulator is enabled, the slice picks no new request of the partition while its balance is zero or below. Replays of requests already picked go on, so the balance can fall below zero by the misses already in flight. A write of PART_REGULATOR sets the balance to BURST in every slice, and a disabled regulator admits every request.
 
-The long-run miss rate of a partition in one slice is therefore at most RATE/256 lines per cycle, which is RATE x 106.25 MB/s of memory reads at 425 MHz. Over any window of T cycles the partition commits at most BURST + RATE x T / 256 + 16 misses in a slice, where the 16 covers requests picked before earlier misses took their tokens. Hits of the partition wait too while the balance is not positive. A request waiting for tokens also holds the requests behind it in the same port queue, whatever their partition, so partitions that must not affect each other should use separate ports.
+The long-run miss rate of a partition in one slice is therefore at most RATE/256 lines per cycle, which is RATE x 106.25 MB/s of memory reads at 425 MHz. Over any window of T cycles the partition commits at most BURST + RATE x (T / 256 + 1) + 16 misses in a slice. The extra RATE is there because a window of T cycles can hold T / 256 + 1 refills, and the 16 covers requests picked before earlier misses took their tokens. Hits of the partition wait too while the balance is not positive. A request waiting for tokens also holds the requests behind it in the same port queue, whatever their partition, so partitions that must not affect each other should use separate ports.
 
 Stashing
 ========
@@ -560,10 +564,10 @@ Policy summary
      - hit
      - miss
    * - read
-     - data, RRPV set to 0
+     - data
      - allocate with fetch, RRPV from the hint
    * - read, no-allocate hint
-     - data
+     - data, RRPV unchanged
      - fetch without allocation
    * - core write, full line
      - written
@@ -577,6 +581,9 @@ Policy summary
    * - atomic
      - read-modify-write with the ALU
      - allocate with fetch, ALU applied to the fetched line
+   * - atomic, no-allocate hint
+     - read-modify-write with the ALU
+     - fetch without allocation, result written to memory
 
 ECC at the ports
 ================
@@ -609,7 +616,7 @@ A write that sets bit w powers way w up. Each slice writes every tag entry of th
 Scrubber
 ========
 
-When SCRUB_CTRL.ENABLE is set, each slice starts one scrub step every INTERVAL cycles, stepping through ways within a set and then through sets, and wrapping at the end. A step looks up the tag entries of its set like any lookup and reads the data row of its way if the way is powered, valid and not pending. It corrects what it can (by an ECC correction) and reports every error with ERR_LOG_INFO.SCRUB set. Scrub steps are internal operations, so they share pick slots according to INTERNAL_SHARE and a step that cannot be picked delays the next one. A full pass at the full size takes 32,768 steps.
+When SCRUB_CTRL.ENABLE is set, each slice offers one scrub step for picking every INTERVAL cycles, stepping through ways within a set and then through sets, and wrapping at the end. A step looks up the tag entries of its set like any lookup and reads the data row of its way if the way is powered, valid and not pending. It corrects what it can (by an ECC correction) and reports every error with ERR_LOG_INFO.SCRUB set. Scrub steps are internal operations and share pick slots according to INTERNAL_SHARE. The interval counts from the cycle in which a step is offered, and the next step is offered only after the previous one has been picked. A step that waits for a pick slot therefore delays the next one only when it waits longer than the interval. No step is offered while a maintenance walk is waiting for its last operations. A full pass at the full size takes 32,768 steps.
 
 Reset and initialization
 ========================
@@ -656,7 +663,7 @@ The register block is an APB4 slave on ``clk_i`` with 32-bit registers at word o
 * a write with ``PSTRB`` other than 4'b1111,
 * a write that carries an illegal value, as listed with each register.
 
-A register with both RO and writable fields accepts writes and ignores the RO fields. Accesses are held with ``PREADY`` low from reset until initialization is done (see Reset and initialization), while a partition-table write is delivered to the slices, and while a monitor read waits for its slice.
+A register with both RO and writable fields accepts writes and ignores the RO fields. Accesses are held with ``PREADY`` low from reset until initialization is done (see Reset and initialization) and while a monitor read waits for its slice. A partition-table write takes exactly one wait state.
 
 The access column uses RO (read only), RW (read and write), W1C (write 1 to clear) and WO (write only, self-clearing). Masks in the register header are in place (already shifted). Values in the reset column that depend on the configuration are given for the full size and the layout build.
 
@@ -913,7 +920,7 @@ Each event also produces a record for the error log, a FIFO of 8 records. ERR_LO
    * - SET
      - set index of the line (bits above log2(``NUM_SETS``) read 0)
    * - ADDR
-     - line address PA[47:6] for data and memory kinds, 0 for tag kinds because the tag itself is in doubt
+     - line address PA[47:6] for memory kinds. It is 0 for data kinds, which SET and WAY locate, and 0 for tag kinds because the tag itself is in doubt.
 
 ECC error injection
 -------------------
@@ -968,14 +975,14 @@ The range is MAINT_SIZE.LINES lines from the line at MAINT_BASE. A write with ST
 Scrubber and internal share
 ---------------------------
 
-SCRUB_CTRL.ENABLE starts the scrubber in every slice, and INTERVAL is the number of cycles between two scrub steps of one slice (1 to 65,535, and 0 is illegal). The reset interval is 1,024 cycles. The scrubber is off after reset so that directed tests see no background accesses.
+SCRUB_CTRL.ENABLE starts the scrubber in every slice, and INTERVAL is the number of cycles between the offers of two scrub steps of one slice (1 to 65,535, and 0 is illegal). The reset interval is 1,024 cycles. The scrubber is off after reset so that directed tests see no background accesses.
 
-INTERNAL_SHARE.SLOTS limits maintenance, scrub, ECC-correction and way power operations to SLOTS pick cycles in every aligned window of 16 cycles while requests are waiting in the slice. When no request waits, internal operations may take every cycle. SLOTS is 1 to 16 (16 means no limit), and 0 or a value above 16 is illegal.
+INTERNAL_SHARE.SLOTS limits maintenance, scrub, ECC-correction and way power operations to at most SLOTS picks in any 16 consecutive cycles of a slice, whether or not requests are waiting. SLOTS is 1 to 16 (16 means no limit), and 0 or a value above 16 is illegal. For example, with the reset value 4 a full-size clean of all lines needs at least 4 x 32,768 cycles in each slice.
 
 Way power
 ---------
 
-WAY_POWER.MASK has bit w set for every powered way. A write that clears a bit powers that way down in every slice, and a write that sets a bit powers it up (see Way power-down and power-up). STATUS.POWER_BUSY is 1 until every slice has finished, and IRQ_STATUS.POWER_DONE is then set. A write while STATUS.POWER_BUSY is 1 is illegal. A write that does not change the mask completes at once and sets POWER_DONE.
+WAY_POWER.MASK has bit w set for every powered way. A write that clears a bit powers that way down in every slice, and a write that sets a bit powers it up (see Way power-down and power-up). STATUS.POWER_BUSY is 1 until every slice has finished, and IRQ_STATUS.POWER_DONE is then set. A write while STATUS.POWER_BUSY is 1 is illegal. A write that does not change the mask completes at once and sets POWER_DONE. A write that changes several bits is carried out one way at a time, lowest way first. A slice never runs a power change and a maintenance command at the same time. A command started during a power change waits until the way being changed is done and then runs before the remaining ways, and a power change written during a command waits for the command to complete. No allocation picks a way from the end of the write that clears its bit, even while its change waits.
 
 Monitors
 --------
@@ -1004,7 +1011,7 @@ A read of MON_MEM_BYTES_LO fetches all 48 bits and holds the upper 16 bits. A fo
 Partition table
 ---------------
 
-Each of the 64 partitions has three registers. A write is broadcast to every slice's copy of the table and ``PREADY`` stays low until every slice holds the new value. Every request that a slice picks after that cycle sees the new value, and requests already in the tag pipeline finish with the old one.
+Each of the 64 partitions has three registers. A write takes one wait state and is sent to every slice's copy of the table in the cycle in which ``PREADY`` is high. Every request that a slice picks after that cycle sees the new value, and requests already in the tag pipeline finish with the old one. The reset value of PART_QUOTA holds the lines per slice in both fields, so it depends on the configuration.
 
 .. list-table:: Partition entry fields
    :header-rows: 1
