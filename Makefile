@@ -21,9 +21,13 @@ kn_top_TOP := kn_top
 # Elaboration reads the whole design at the layout size; at the full size
 # Yosys needs more memory than the machine has (see README.md)
 kn_top_ELAB_PARAMS := NUM_PORTS=2 NUM_CORE_PORTS=1 NUM_SLICES=2 NUM_SETS=256
+# Verilator lints the same code at the layout size in a twentieth of the
+# time; slang checks the full size
+kn_top_VLINT_PARAMS := $(kn_top_ELAB_PARAMS)
 kn_top_asap7_FILES := rtl/kn_top_asap7.f rtl/common_asap7_sim.f
 kn_top_asap7_TOP := kn_top
 kn_top_asap7_ELAB_PARAMS := $(kn_top_ELAB_PARAMS)
+kn_top_asap7_VLINT_PARAMS := $(kn_top_ELAB_PARAMS)
 
 common_FILES := rtl/common.f
 common_LINT_FILES := rtl/common_checkers.f
@@ -54,7 +58,7 @@ csr_TOP := kn_csr
 BUILDS := $(SHIPPED_BUILDS) $(UNIT_BUILDS)
 RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
 
-.PHONY: test-top ci lint lint-format lint-verible test elab model mutants mutants-ci format check-builds
+.PHONY: test-top ci lint lint-format lint-verible test elab model formal mutants mutants-ci format check-builds
 
 ci: lint test elab mutants-ci
 
@@ -76,7 +80,8 @@ lint: check-builds lint-format lint-verible $(addprefix lint-,$(BUILDS))
 
 lint-%: check-builds
 	verilator --lint-only -Wall --assert rtl/lint_waivers.vlt \
-	  $(addprefix -f ,$($*_FILES) $($*_LINT_FILES)) $(if $($*_TOP),--top-module $($*_TOP))
+	  $(addprefix -f ,$($*_FILES) $($*_LINT_FILES)) $(if $($*_TOP),--top-module $($*_TOP)) \
+	  $(addprefix -G,$($*_VLINT_PARAMS))
 	slang -q -Werror --error-limit=0 \
 	  $(addprefix -f ,$($*_FILES) $($*_LINT_FILES)) $(if $($*_TOP),--top $($*_TOP))
 
@@ -114,6 +119,8 @@ elab-%: check-builds
 
 model:
 	$(MAKE) -C model
+
+formal: ; $(MAKE) -C formal
 
 mutants:
 	$(PYTHON) scripts/mutants.py run

@@ -2,12 +2,18 @@
 """Draw one-line RTL mutants into dv/mutants.tsv and run them against their tests.
 
 draw UNIT N   picks N lines of the unit's RTL with shuf (half control, half
-              data where the unit has both) and appends one row per line
+              data where the unit has both, or --control of them control) and
+              appends one row per line; its test column names the unit's test
+              file until a single pytest test id is chosen for the row
 run [ID...]   applies each mutant to a copy of rtl/ and runs its test there
 ci            runs the rows of the units in dv/mutants_enabled.txt
 
 A kill is the test's own failure. A build error, a missing line or a
-wall-clock time-out is not a kill; it is reported and fails the run.
+wall-clock time-out is not a kill; it is reported and fails the run. A
+survivor passes only with a waiver: "eqy TOP [NAME=VALUE ...]: reason" has eqy
+prove the mutant equivalent, and any other text is a written waiver, of which
+the table may hold two. Mutants run in parallel, each in its own folder under
+KN_MUTANT_BUILD.
 """
 
 import argparse
@@ -17,9 +23,11 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -33,7 +41,52 @@ HEADER_NOTE = (
     "# carries them. A waiver gives the reason a survivor is accepted (at most two).\n"
 )
 MAX_WAIVERS = 2
-TIMEOUT_S = 900
+TIMEOUT_S = int(os.environ.get("KN_MUTANT_TIMEOUT", "600"))
+BUILD = Path(os.environ.get("KN_MUTANT_BUILD", ROOT / "build" / "mutants"))
+
+# RTL files of each unit, as patterns under rtl/, and its test file
+UNITS = {
+    "csr": (["csr/kn_csr*.sv"], "dv/unit/csr/test_csr.py"),
+    "dist": (["dist/kn_*.sv"], "dv/unit/dist/test_dist.py"),
+    "maint": (["slice/kn_maint.sv"], "dv/unit/maint/test_maint.py"),
+    "ingress": (
+        ["slice/kn_ingress*.sv", "slice/kn_wdb.sv", "slice/kn_regulator.sv"],
+        "dv/unit/ingress/test_ingress.py",
+    ),
+    "data": (
+        ["slice/kn_data*.sv", "slice/kn_fill_merge.sv", "slice/kn_rsp_fifo.sv", "slice/kn_amo_alu.sv"],
+        "dv/unit/data/test_data.py",
+    ),
+    "tagpipe": (
+        [
+            "slice/kn_tagpipe*.sv",
+            "slice/kn_tp_decide.sv",
+            "slice/kn_tag_ram.sv",
+            "slice/kn_replay_q.sv",
+            "slice/kn_repl.sv",
+            "slice/kn_stash.sv",
+            "slice/kn_atomic.sv",
+        ],
+        "dv/unit/tagpipe/test_tagpipe.py",
+    ),
+    "mshr_mem": (["slice/kn_mshr*.sv", "slice/kn_mem*.sv"], "dv/unit/mshr_mem/test_mshr_mem.py"),
+}
+
+# File lists that build each unit, for the equivalence proofs
+FILE_LISTS = {
+    "csr": ["rtl/common.f", "rtl/csr.f"],
+    "dist": ["rtl/common.f", "rtl/dist.f"],
+    "maint": ["rtl/common.f", "rtl/maint.f"],
+    "ingress": ["rtl/common.f", "rtl/ingress_data.f"],
+    "data": ["rtl/common.f", "rtl/ingress_data.f"],
+    "tagpipe": ["rtl/common.f", "rtl/tagpipe.f"],
+    "mshr_mem": ["rtl/mshr_mem.f"],
+}
+
+# A survivor whose waiver column starts with "eqy TOP [NAME=VALUE ...]:" is
+# accepted only when eqy proves TOP with those parameters equivalent to the
+# mutant; such a row is not counted as a waiver
+EQY_WAIVER = re.compile(r"^eqy (\w+)((?: \w+=\w+)*):")
 
 # Fixed operator list: name, pattern, replacement
 OPERATORS = [
@@ -89,18 +142,15 @@ def write_table(path, rows):
 
 
 def unit_sources(unit):
-    """RTL files of a unit: rtl/<unit>.f without packages of other units or macro models."""
-    file_list = ROOT / "rtl" / f"{unit}.f"
-    if not file_list.exists():
-        sys.exit(f"no file list {file_list.relative_to(ROOT)} for unit {unit}")
-    sources = []
-    for line in file_list.read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if line.startswith(f"rtl/{unit}/") and line.endswith(".sv") and "/sim/" not in line:
-            sources.append(line)
+    """RTL files of a unit, relative to the repository root."""
+    if unit not in UNITS:
+        sys.exit(f"unknown unit {unit}, known units: {', '.join(sorted(UNITS))}")
+    sources = set()
+    for pattern in UNITS[unit][0]:
+        sources.update(path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl").glob(pattern))
     if not sources:
-        sys.exit(f"unit {unit} has no RTL under rtl/{unit}/")
-    return sources
+        sys.exit(f"unit {unit} has no RTL matching {UNITS[unit][0]}")
+    return sorted(sources)
 
 
 def applicable(text):
@@ -114,18 +164,11 @@ def mutate(text, operator):
     return new_code + ("//" + comment if comment else "")
 
 
-def default_test(unit, source):
-    """The test function named after the module, or the unit's whole test file."""
-    test_file = f"dv/unit/{unit}/test_{unit}.py"
-    path = ROOT / test_file
-    if not path.exists():
+def default_test(unit):
+    """The unit's test file; a row runs one test id of it, chosen before its first run."""
+    test_file = UNITS[unit][1]
+    if not (ROOT / test_file).exists():
         sys.exit(f"no test file {test_file} for unit {unit}")
-    text = path.read_text()
-    words = Path(source).stem.removeprefix("kn_").split("_")
-    for length in range(len(words), 0, -1):
-        name = "test_" + "_".join(words[:length])
-        if re.search(rf"^def {name}\(", text, re.M):
-            return f"{test_file}::{name}"
     return test_file
 
 
@@ -165,7 +208,8 @@ def draw(args):
             control = CONTROL_WORDS.search(text.split("//")[0]) or re.search(r"\brst_n?i\b", previous)
             kind = "control" if control else "data"
             pools[kind].append(f"{source}:{number}")
-    control_count = min(len(pools["control"]), (args.count + 1) // 2)
+    wanted_control = (args.count + 1) // 2 if args.control is None else args.control
+    control_count = min(len(pools["control"]), wanted_control)
     data_count = min(len(pools["data"]), args.count - control_count)
     control_count = min(len(pools["control"]), args.count - data_count)
     with tempfile.TemporaryDirectory() as directory:
@@ -188,7 +232,7 @@ def draw(args):
                 old=text.strip(),
                 new=new.strip(),
                 kind=kind,
-                test=default_test(args.unit, file),
+                test=default_test(args.unit),
                 waiver="",
             )
         )
@@ -197,64 +241,155 @@ def draw(args):
     write_table(args.table, rows)
 
 
-def build_failed(report):
-    """True when a test of the report failed because its model did not build."""
+def report_outcomes(report):
+    """Test count and failure messages of a junit report."""
     if not report.exists():
-        return False
-    for case in ElementTree.parse(report).iter("testcase"):
+        return 0, []
+    cases = list(ElementTree.parse(report).iter("testcase"))
+    messages = []
+    for case in cases:
         for outcome in list(case.iter("failure")) + list(case.iter("error")):
-            if "BuildError" in outcome.get("message", ""):
-                return True
-    return False
+            # The exception line only; the traceback text quotes kn_sim source
+            messages.append(outcome.get("message") or "")
+    return len(cases), messages
+
+
+def find_line(lines, index, old):
+    """Index of the row's line: at its number, or where edits above it have moved it.
+
+    A moved line must be the one copy of its text nearest the recorded number.
+    """
+    if index < len(lines) and lines[index].strip() == old:
+        return index
+    places = sorted((abs(n - index), n) for n, text in enumerate(lines) if text.strip() == old)
+    if not places or (len(places) > 1 and places[0][0] == places[1][0]):
+        return None
+    return places[0][1]
+
+
+def sources(root, file_lists):
+    files = []
+    for file_list in file_lists:
+        for line in (root / file_list).read_text().splitlines():
+            line = line.split("//")[0].strip()
+            if line and not line.startswith(("+", "-")):
+                files.append(str(root / line))
+    return " ".join(dict.fromkeys(files))
+
+
+def prove_equivalent(row, folder):
+    """Runs eqy on the row's top with the repository RTL as gold and the mutant copy as gate."""
+    match = EQY_WAIVER.match(row["waiver"])
+    top = match.group(1)
+    params = " ".join(f"-G {word}" for word in match.group(2).split())
+
+    def side(root):
+        return (f"read_slang --ignore-assertions -I {root}/rtl/common --top {top} {params} "
+                f"{sources(root, FILE_LISTS[row['unit']])}\n"
+                f"prep -top {top}\nmemory_map\nopt -fast\nasync2sync\n")
+
+    config = folder / "equivalence.eqy"
+    config.write_text(f"[gold]\n{side(ROOT)}\n[gate]\n{side(folder)}\n"
+                      "[collect *]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 1\n")
+    try:
+        result = subprocess.run(["eqy", "-f", "-d", str(folder / "eqy"), str(config)], cwd=folder,
+                                capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return False, f"eqy gave no result after {TIMEOUT_S} s"
+    except FileNotFoundError:
+        return False, "eqy is not on PATH"
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    return proved, "eqy proved the mutant equivalent" if proved else "eqy did not prove equivalence"
 
 
 def run_one(row):
-    """Returns (outcome, detail) with outcome killed, survived, build-error, line-gone or timeout."""
-    with tempfile.TemporaryDirectory(prefix=f"kn_mutant_{row['id']}_") as directory:
-        rtl_copy = Path(directory) / "rtl"
-        shutil.copytree(ROOT / "rtl", rtl_copy)
-        target = rtl_copy / Path(row["file"]).relative_to("rtl")
-        lines = target.read_text().split("\n")
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            return "line-gone", f"{row['file']}:{row['line']} no longer reads {row['old']!r}"
-        indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-        lines[index] = indent + row["new"]
-        target.write_text("\n".join(lines))
+    """Returns (outcome, detail, seconds); outcome is killed, survived, build-error, line-gone,
+    timeout or error."""
+    started = time.monotonic()
+    folder = BUILD / f"mutant_{row['id']}"
+    if folder.exists():
+        shutil.rmtree(folder)
+    rtl_copy = folder / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl_copy)
+    target = rtl_copy / Path(row["file"]).relative_to("rtl")
+    lines = target.read_text().split("\n")
+    index = find_line(lines, int(row["line"]) - 1, row["old"])
+    if index is None:
+        return "line-gone", f"{row['file']} no longer holds {row['old']!r} near line {row['line']}", 0.0
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    target.write_text("\n".join(lines))
 
-        env = dict(os.environ, KN_RTL_ROOT=str(rtl_copy), KN_BUILD=str(Path(directory) / "build"))
-        report = Path(directory) / "report.xml"
-        command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", "-p", "no:xdist",
-                   f"--junitxml={report}", row["test"]]
+    env = dict(os.environ, KN_RTL_ROOT=str(rtl_copy), KN_BUILD=str(folder / "build"))
+    report = folder / "report.xml"
+    command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", "-p", "no:xdist",
+               f"--junitxml={report}", row["test"]]
+    # The simulator runs below pytest, so a time-out ends the whole session
+    with open(folder / "pytest.log", "w") as log:
+        process = subprocess.Popen(command, cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            result = subprocess.run(command, cwd=ROOT, env=env, capture_output=True, text=True,
-                                    timeout=TIMEOUT_S)
+            returncode = process.wait(timeout=TIMEOUT_S)
         except subprocess.TimeoutExpired:
-            return "timeout", f"no result after {TIMEOUT_S} s"
-        output = result.stdout + result.stderr
-        if build_failed(report):
-            return "build-error", "the mutant does not build"
-        if result.returncode == 0:
-            return "survived", "the test passed"
-        if result.returncode == 1:
-            return "killed", "the test failed"
-        return "error", f"pytest exit code {result.returncode}: {output[-400:]}"
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", f"no result after {TIMEOUT_S} s", time.monotonic() - started
+    seconds = time.monotonic() - started
+    count, messages = report_outcomes(report)
+    if any("BuildError" in message for message in messages):
+        return "build-error", "the mutant does not build", seconds
+    if any("missing sources" in message for message in messages):
+        return "error", "the test did not find its sources", seconds
+    if count != 1:
+        return "error", f"{row['test']} ran {count} tests, a row names exactly one", seconds
+    if returncode == 0:
+        if EQY_WAIVER.match(row["waiver"]):
+            proved, detail = prove_equivalent(row, folder)
+            return ("equivalent" if proved else "survived"), detail, time.monotonic() - started
+        return "survived", "the test passed", seconds
+    if returncode == 1 and messages:
+        return "killed", "the test failed", seconds
+    tail = (folder / "pytest.log").read_text()[-400:]
+    return "error", f"pytest exit code {returncode}: {tail}", seconds
 
 
 def run_rows(rows, jobs):
     failures = 0
-    waivers = [row for row in rows if row["waiver"]]
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes = list(pool.map(run_one, rows))
-    for row, (outcome, detail) in zip(rows, outcomes):
+    waivers = [row for row in rows if row["waiver"] and not EQY_WAIVER.match(row["waiver"])]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+    # The longest runs of the last time start first, so the pool ends together
+    last = {}
+    kept = {}
+    if (BUILD / "results.tsv").exists():
+        for line in (BUILD / "results.tsv").read_text().splitlines()[1:]:
+            fields = line.split("\t")
+            if len(fields) >= 4 and fields[3].isdigit():
+                last[fields[0]] = int(fields[3])
+                kept[fields[0]] = line
+    order = sorted(range(len(rows)), key=lambda index: -last.get(rows[index]["id"], 10**6))
+    with concurrent.futures.ProcessPoolExecutor(max_workers=jobs) as pool:
+        results = dict(zip(order, pool.map(run_one, [rows[index] for index in order])))
+    outcomes = [results[index] for index in range(len(rows))]
+    lines = {}
+    for row, (outcome, detail, seconds) in zip(rows, outcomes):
         note = ""
-        if outcome == "survived" and row["waiver"]:
+        if outcome == "survived" and row["waiver"] and not EQY_WAIVER.match(row["waiver"]):
             note = f" (waived: {row['waiver']})"
-        elif outcome != "killed":
+        elif outcome not in ("killed", "equivalent"):
             failures += 1
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}: {detail}{note}")
-    killed = sum(outcome == "killed" for outcome, _ in outcomes)
-    print(f"{killed} of {len(rows)} mutants killed, {len(waivers)} waived, {failures} failing")
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} {outcome} in {seconds:.0f} s: "
+              f"{detail}{note}")
+        lines[row["id"]] = "\t".join([row["id"], row["unit"], outcome, f"{seconds:.0f}", detail + note])
+    kept.update(lines)
+    table = ["\t".join(["id", "unit", "outcome", "seconds", "detail"])]
+    table += [kept[key] for key in sorted(kept, key=int)]
+    (BUILD / "results.tsv").write_text("\n".join(table) + "\n")
+    killed = sum(outcome == "killed" for outcome, _, _ in outcomes)
+    proved = sum(outcome == "equivalent" for outcome, _, _ in outcomes)
+    print(f"{killed} of {len(rows)} mutants killed, {proved} proved equivalent, {len(waivers)} waived, "
+          f"{failures} failing, "
+          f"{time.monotonic() - started:.0f} s with {jobs} jobs")
     return failures
 
 
@@ -277,7 +412,7 @@ def ci(args):
     units = [line.split("#")[0].strip() for line in ENABLED.read_text().splitlines()]
     units = [unit for unit in units if unit]
     rows = read_table(args.table)
-    waived = [row for row in rows if row["waiver"]]
+    waived = [row for row in rows if row["waiver"] and not EQY_WAIVER.match(row["waiver"])]
     if len(waived) > MAX_WAIVERS:
         sys.exit(f"{len(waived)} waivers in the table, at most {MAX_WAIVERS} are allowed")
     if not units:
@@ -293,12 +428,13 @@ def ci(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--table", type=Path, default=TABLE)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=min(8, os.cpu_count() or 1))
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("unit")
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--control", type=int, help="how many of the N lines are control lines")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     commands.add_parser("ci")

@@ -75,6 +75,8 @@ async def pairs_same_line_and_set(dut):
                     await env.drain()
     await env.check_counters([0])
     dut._log.info(f"pairs: {env.commits} commits, replays {dict(env.replays)}")
+    # Nothing is injected, so no tag error may be reported
+    assert not env.err_events, f"tag error events without an injection: {env.err_events[:3]}"
     env.finish()
 
 
@@ -193,4 +195,46 @@ async def maintenance_and_fill_error(dut):
     env.op("READ", bad)
     await env.drain()
     await env.check_counters([0])
+    env.finish()
+
+
+async def cycle_empty_way_power(env, way, period):
+    """Powers a way down and up again every few cycles in the order of the
+    maintenance unit: RAMs on, then the tag rewrite. No partition may allocate
+    the way, so it stays empty and nothing that is seen may change."""
+    dut = env.dut
+    bit = 1 << way
+    while True:
+        dut.maint_tagpipe_pwr_down_i.value = bit
+        for _ in range(period):
+            await FallingEdge(dut.clk_i)
+        dut.maint_tagpipe_pwr_down_i.value = 0
+        await FallingEdge(dut.clk_i)
+        dut.maint_tagpipe_way_init_i.value = bit
+        await FallingEdge(dut.clk_i)
+        while not int(dut.tagpipe_maint_way_init_done_o.value) & bit:
+            await FallingEdge(dut.clk_i)
+        dut.maint_tagpipe_way_init_i.value = 0
+        for _ in range(period):
+            await FallingEdge(dut.clk_i)
+
+
+@cocotb.test()
+async def way_power_cycle_under_traffic(dut):
+    """Random traffic while an empty way outside the mask is powered down and
+    up; a powered-up way must look empty, so no tag error may be reported."""
+    env = Env(dut, NUM_SETS, seed=8)
+    await env.reset()
+    await env.write_part(0, mask=0x7FFF)
+    power = cocotb.start_soon(cycle_empty_way_power(env, 15, 3))
+    rng = random.Random(8)
+    lines = [env.line(s, t) for s in range(NUM_SETS) for t in range(60, 66)]
+    for _ in range(1500):
+        kind = rng.choice(["R", "R", "WF", "WP", "A"])
+        spec = dict(KINDS[kind])
+        env.op(spec.pop("kind"), rng.choice(lines), gap=rng.choice([0, 0, 1]), **spec)
+    await env.drain(limit=100000)
+    power.cancel()
+    await env.check_counters([0])
+    assert not env.err_events, f"tag error events without an injection: {env.err_events[:3]}"
     env.finish()

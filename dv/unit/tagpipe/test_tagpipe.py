@@ -17,6 +17,9 @@ NUM_SETS = 16
     "quota_shrink_and_mask_move",
     "tag_errors_with_fill",
     "maintenance_and_fill_error",
+    pytest.param("way_power_cycle_under_traffic", marks=pytest.mark.xfail(
+        strict=False, reason="known issue: tag errors are reported on an empty way that is powered up "
+        "under traffic")),
 ])
 def test_tagpipe(testcase):
     kn_sim.run(
