@@ -205,6 +205,12 @@ class KnTb:
             vectors = {name: int(handle.value) for name, handle in fire.items()}
             if any(vectors.values()):
                 self.last_progress = now
+            # A completed APB access is progress too: a maintenance walk of
+            # every line can run for thousands of cycles with no AXI handshake
+            # while the test polls STATUS
+            if int(self.dut.apb_psel.value) and int(self.dut.apb_penable.value) and int(
+                    self.dut.apb_pready.value):
+                self.last_progress = now
             try:
                 self._sample_requests(vectors, now)
                 self._sample_memory(vectors, now)

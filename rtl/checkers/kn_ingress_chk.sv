@@ -24,6 +24,7 @@ module kn_ingress_chk
     input kn_req_hdr_t                 port_hdr_i,
     input logic        [          4:0] share_used_i,
     input logic        [          4:0] maint_share_i,
+    input logic                        port_req_i,
 
     input logic                wdb_alloc_i,
     input logic [KN_WDB_W-1:0] wdb_alloc_idx_i,
@@ -81,8 +82,9 @@ module kn_ingress_chk
   assert property (pick_port_i |-> !part_blocked_i[port_hdr_i.part])
   else $error("request of a blocked partition picked");
 
+  // The share applies while a port request could take the slot
   a_maint_share :
-  assert property (pick_internal_i |-> (share_used_i < 5'(maint_share_i)))
+  assert property (pick_internal_i && port_req_i |-> (share_used_i < 5'(maint_share_i)))
   else $error("maintenance above its share of slots");
 
   // Credits follow pops by one cycle, so none leaves before init

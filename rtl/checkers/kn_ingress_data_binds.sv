@@ -21,6 +21,7 @@ bind kn_ingress kn_ingress_chk #(
     .port_hdr_i      (port_hdr),
     .share_used_i    (share_used),
     .maint_share_i   (csr_slice_cfg_i.maint_share),
+    .port_req_i      (queue_req != '0),
     .wdb_alloc_i     (wdb_alloc),
     .wdb_alloc_idx_i (wdb_alloc_idx),
     .wdb_free_a_i    (tagpipe_ingress_wdb_free_i),

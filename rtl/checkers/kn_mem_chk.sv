@@ -139,11 +139,20 @@ module kn_mem_chk
 
   // Sampling the reset as data is what this check is about
   /* verilator lint_off SYNCASYNCNET */
-  a_no_ready_in_reset :
-  // From the second cycle of reset: the first edge is what clears a flop
+  // Reset seen at an earlier edge. The first edge is what clears a flop
   // that starts in reset with no falling edge to trigger it in simulation,
-  // and reset_seen is set by that edge
-  assert property (@(posedge clk_i) !rst_ni && reset_seen |-> !m_axi_rready_o && !m_axi_bready_o)
+  // and the asynchronous reset lands in the same time step as that edge, so
+  // the check starts at the second edge of reset.
+  /* verilator lint_off PROCASSINIT */
+  bit in_reset_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) begin
+    in_reset_q <= !rst_ni;
+  end
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk_i) !rst_ni && in_reset_q |-> !m_axi_rready_o && !m_axi_bready_o)
   else $error("memory port ready during reset");
   /* verilator lint_on SYNCASYNCNET */
 

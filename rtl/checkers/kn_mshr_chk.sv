@@ -1,26 +1,33 @@
 // Bound checker of kn_mshr.
 //
 // Besides the use of the commit and merge ports we check one MSHR per line
-// and bounded retirement. The retirement bound is counted from the fill
-// handshake and assumes the merge timing of kn_data and the acceptance of the
-// invalidation given by the parameters below.
+// and bounded retirement, as the formal harness does. The retirement bound is
+// counted from the fill handshake, which is also the merge start, and assumes
+// the list pops, bank writes and invalidation hand-off of the parameters below.
 module kn_mshr_chk
   import kn_pkg::*;
 #(
     parameter int unsigned NUM_ENTRIES = KN_MSHRS,
-    // Fill handshake to merge start
-    parameter int unsigned MERGE_START_MAX = 4,
     // Cycles an offered list element waits for its pop
     parameter int unsigned POP_WAIT_MAX = 4,
-    // Closing pop to merge done, the bank wait of a starving fill
+    // Lists between walk start and bank write, and the bank wait of the
+    // oldest of them (a starving fill gets its bubble)
+    parameter int unsigned FILL_SLOTS = 4,
     parameter int unsigned BANK_WAIT_MAX = 24,
     // Invalidation offer to ingress acceptance, and acceptance to its commit
     parameter int unsigned INVAL_ACCEPT_MAX = 16,
     parameter int unsigned INVAL_COMMIT_MAX = 6,
-    // The tail is held while a possible append is in T3 or T4, and retirements
-    // that meet in one cycle go one per cycle
-    parameter int unsigned RETIRE_BOUND = MERGE_START_MAX + 1 + KN_SEC_MAX * (POP_WAIT_MAX + 1)
-        + 2 + BANK_WAIT_MAX + INVAL_ACCEPT_MAX + INVAL_COMMIT_MAX + NUM_ENTRIES + 1,
+    // The tail is held while two ops may still append, closed lists are
+    // written in walk order, and the invalidation and retirement picks take
+    // the lowest index first
+    parameter int unsigned WALK_MAX = 2 + KN_SEC_MAX * (POP_WAIT_MAX + 1),
+    parameter int unsigned CLOSED_MAX = FILL_SLOTS * (BANK_WAIT_MAX + 1),
+    parameter int unsigned RETIRE_WAIT_MAX = NUM_ENTRIES - 1,
+    parameter int unsigned INVAL_PICK_MAX = (INVAL_ACCEPT_MAX + 1)
+        + (NUM_ENTRIES - 1) * (INVAL_ACCEPT_MAX + 2),
+    parameter int unsigned POST_MAX = 2 + INVAL_PICK_MAX + INVAL_ACCEPT_MAX + INVAL_COMMIT_MAX + 1
+        + RETIRE_WAIT_MAX,
+    parameter int unsigned RETIRE_BOUND = WALK_MAX + CLOSED_MAX + POST_MAX,
     localparam int unsigned CountW = KN_SEC_W + 1,
     localparam int unsigned AgeW = $clog2(RETIRE_BOUND + 2)
 ) (
@@ -94,17 +101,42 @@ module kn_mshr_chk
     end
   end
 
-  // One MSHR per line
+  // One MSHR per line, as the commit and retire ports show the table, so an
+  // entry counts until its retirement is reported
+  logic [NUM_ENTRIES-1:0] port_valid_q;
+  logic [  KN_LINE_W-1:0] port_line_q  [NUM_ENTRIES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= '0;
+    end else begin
+      if (mshr_tagpipe_retire_o) begin
+        port_valid_q[mshr_tagpipe_retire_idx_o] <= 1'b0;
+      end
+      if (tagpipe_mshr_alloc_t4_i) begin
+        port_valid_q[mshr_tagpipe_alloc_idx_t4_o] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tagpipe_mshr_alloc_t4_i) begin
+      port_line_q[mshr_tagpipe_alloc_idx_t4_o] <= tagpipe_mshr_alloc_info_t4_i.line;
+    end
+  end
+
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_line
     logic [NUM_ENTRIES-1:0] same_line;
     always_comb begin
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        same_line[j] = valid_q[j] && (record_q[j].line == record_q[i].line);
+        same_line[j] = port_valid_q[j] && (port_line_q[j] == port_line_q[i]);
       end
     end
     a_one_mshr_per_line :
-    assert property (@(posedge clk_i) disable iff (check_off) valid_q[i] |-> $onehot(same_line))
-    else $error("two MSHRs hold line %h", record_q[i].line);
+    assert property (@(posedge clk_i) disable iff (check_off) port_valid_q[i] |-> $onehot(
+        same_line
+    ))
+    else $error("two MSHRs hold line %h", port_line_q[i]);
   end
 
   logic [NUM_ENTRIES-1:0] alloc_line_match;
@@ -155,9 +187,11 @@ module kn_mshr_chk
     end
   end
 
+  // kn_data takes the fill from kn_mem in the cycle it starts the walk
   a_merge_start_filled :
   assert property (@(posedge clk_i) disable iff (check_off)
-      data_mshr_merge_start_i |-> filled_q[data_mshr_merge_idx_i] &&
+      data_mshr_merge_start_i |-> (filled_q[data_mshr_merge_idx_i] ||
+      (mem_mshr_fill_i && mem_mshr_fill_idx_i == data_mshr_merge_idx_i)) &&
       (!merge_active_q || (data_mshr_sec_pop_i && mshr_data_sec_last_o)))
   else $error("merge start for an entry without a fill or during another walk");
 

@@ -497,8 +497,17 @@ module kn_csr
   assign mon_slice_idx = SliceIdxW'(mon_slice_q);
   assign inject_slice_idx = SliceIdxW'(inject_slice_q);
 
+  // Codeword bit of one granule to its bank row position
+  function automatic logic [9:0] inject_row_bit(input logic [2:0] granule,
+                                                input logic [6:0] cw_bit);
+    if (32'(cw_bit) < KN_GRAN_W) begin
+      return 10'(granule) * 10'(KN_GRAN_W) + 10'(cw_bit);
+    end
+    return 10'(KN_DATA_W) + 10'(granule) * 10'(KN_GRAN_CHK_W) + 10'(cw_bit) - 10'(KN_GRAN_W);
+  endfunction
+
   assign stat_answer = (apb_state_q == APB_STAT_WAIT) && slice_csr_stat_valid_i[mon_slice_idx];
-  assign stat_data = slice_csr_stat_data_i[mon_slice_idx];
+  assign stat_data   = slice_csr_stat_data_i[mon_slice_idx];
 
   always_comb begin
     unique case (stat_info_q.kind)
@@ -699,11 +708,14 @@ module kn_csr
       inject_bit1_q <= apb_pwdata_i[30:24];
       inject_cfg_q.tag <= apb_pwdata_i[1];
       inject_cfg_q.double_bit <= apb_pwdata_i[2];
-      // Data flips are placed in the 576-bit row, granule-major
-      inject_cfg_q.bit0 <= apb_pwdata_i[1] ? 10'(apb_pwdata_i[22:16]) :
-          10'(apb_pwdata_i[10:8]) * 10'(KN_DATA_CW_W) + 10'(apb_pwdata_i[22:16]);
-      inject_cfg_q.bit1 <= apb_pwdata_i[1] ? 10'(apb_pwdata_i[30:24]) :
-          10'(apb_pwdata_i[10:8]) * 10'(KN_DATA_CW_W) + 10'(apb_pwdata_i[30:24]);
+      // Data flips are sent as a bit of the 576-bit bank row, which holds
+      // the eight data granules first and their check bytes above them
+      inject_cfg_q.bit0 <= apb_pwdata_i[1] ? 10'(apb_pwdata_i[22:16]) : inject_row_bit(
+          apb_pwdata_i[10:8], apb_pwdata_i[22:16]
+      );
+      inject_cfg_q.bit1 <= apb_pwdata_i[1] ? 10'(apb_pwdata_i[30:24]) : inject_row_bit(
+          apb_pwdata_i[10:8], apb_pwdata_i[30:24]
+      );
     end else if (inject_arm_q && slice_csr_inject_done_i[inject_slice_idx]) begin
       inject_arm_q <= 1'b0;
     end

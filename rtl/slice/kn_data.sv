@@ -285,7 +285,8 @@ module kn_data
       uses_wb[b] = 1'b0;
       late_write[b] = 1'b0;
       unique case (head_dop[b])
-        KN_DOP_READ, KN_DOP_SCRUB, KN_DOP_ECC_FIX: uses_read[b] = 1'b1;
+        KN_DOP_READ: uses_read[b] = !head_op[b].fix_tag;
+        KN_DOP_SCRUB, KN_DOP_ECC_FIX: uses_read[b] = 1'b1;
         KN_DOP_VICTIM, KN_DOP_CLEAN: begin
           uses_read[b] = 1'b1;
           uses_wb[b]   = 1'b1;
@@ -571,7 +572,8 @@ module kn_data
       rd_valid_q   <= 1'b0;
       full_valid_q <= 1'b0;
     end else begin
-      rd_valid_q   <= issue && (uses_read[issue_bank] || (issue_dop == KN_DOP_WRITE_AROUND));
+      rd_valid_q   <= issue && (uses_read[issue_bank] || (issue_dop == KN_DOP_WRITE_AROUND)
+          || ((issue_dop == KN_DOP_READ) && issue_op.fix_tag));
       full_valid_q <= issue && (issue_dop == KN_DOP_WRITE_FULL);
     end
   end
@@ -610,7 +612,9 @@ module kn_data
       .double_o(rd_double)
   );
 
-  assign rd_checked = rd_valid_q && (rd_q.dop != KN_DOP_WRITE_AROUND);
+  // A read whose set lost a tag to an uncorrectable error reads no row and
+  // gets SLVERR
+  assign rd_checked = rd_valid_q && (rd_q.dop != KN_DOP_WRITE_AROUND) && !rd_q.op.fix_tag;
   assign rd_any_single = rd_checked && (rd_single != '0);
   assign rd_any_double = rd_checked && (rd_double != '0);
   assign rd_atomic = rd_q.op.amo.op != KN_AMO_NONE;
@@ -638,9 +642,9 @@ module kn_data
   assign rd_rsp_valid = rd_valid_q && (rd_q.dop == KN_DOP_READ);
   assign rd_rsp.port = rd_q.op.port;
   assign rd_rsp.slot = rd_q.op.tag[KN_ROB_W-1:0];
-  assign rd_rsp.resp = rd_any_double ? KN_RESP_SLVERR
+  assign rd_rsp.resp = (rd_any_double || rd_q.op.fix_tag) ? KN_RESP_SLVERR
       : rd_q.op.excl_ok ? KN_RESP_EXOKAY : KN_RESP_OKAY;
-  assign rd_rsp.data = rd_data;
+  assign rd_rsp.data = rd_q.op.fix_tag ? '0 : rd_data;
 
   // Late acknowledgement of a partial write hit or an atomic hit
   logic rd_ack_valid;
@@ -736,7 +740,8 @@ module kn_data
     err_event.resp  = rd_any_double ? KN_RESP_SLVERR : KN_RESP_OKAY;
   end
 
-  assign err_push = (rd_any_single || rd_any_double) && !err_full;
+  // The correction's own reread found what its request already reported
+  assign err_push = (rd_any_single || rd_any_double) && (rd_q.dop != KN_DOP_ECC_FIX) && !err_full;
 
   /* verilator lint_off PINCONNECTEMPTY */
   kn_fifo #(

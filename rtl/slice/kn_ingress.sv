@@ -160,6 +160,7 @@ module kn_ingress
   logic pick_port;
   logic [NUM_PORTS-1:0] rd_req;
   logic [NUM_PORTS-1:0] wr_req;
+  logic [2:0] queue_req;
 
   assign port_ok = tagpipe_ingress_init_done_i && tagpipe_ingress_admit_i
       && !data_ingress_bubble_req_i;
@@ -188,7 +189,11 @@ module kn_ingress
     end
   end
 
-  assign share_ok = share_used < ($clog2(ShareWindow) + 1)'(csr_slice_cfg_i.maint_share);
+  // The share only limits internal picks while a port request could take
+  // the slot, so an idle slice runs maintenance at full rate
+  assign share_ok = (share_used < ($clog2(
+      ShareWindow
+  ) + 1)'(csr_slice_cfg_i.maint_share)) || (queue_req == '0);
   assign internal_req = {data_ingress_fix_valid_i, maint_ingress_valid_i}
       & {2{port_ok && share_ok && !pick_replay && !pick_inval}};
   assign pick_internal = |internal_req;
@@ -214,7 +219,6 @@ module kn_ingress
   // Port queues
   logic [NUM_PORTS-1:0] rd_gnt;
   logic [NUM_PORTS-1:0] wr_gnt;
-  logic [2:0] queue_req;
   logic [2:0] queue_gnt;
   logic [NUM_CORE_PORTS-1:0] core_gnt;
 

@@ -224,7 +224,7 @@ module kn_mem
       .push_i (read_req && !check_blocked && !ar_full),
       .data_i ({mshr_mem_req_i.idx, mshr_mem_req_i.line, mshr_mem_req_i.part}),
       .full_o (ar_full),
-      .pop_i  (m_axi_arready_i),
+      .pop_i  (m_axi_arvalid_o && m_axi_arready_i),
       .data_o (ar_head),
       .empty_o(ar_empty),
       // verilator lint_off PINCONNECTEMPTY
@@ -314,7 +314,7 @@ module kn_mem
       .push_i (r_err),
       .data_i (rd_err_in),
       .full_o (rd_err_full),
-      .pop_i  (err_from_rd && err_mem_ready_i),
+      .pop_i  (err_from_rd && err_mem_ready_i && !rd_err_empty),
       .data_o (rd_err_head),
       .empty_o(rd_err_empty),
       // verilator lint_off PINCONNECTEMPTY
@@ -331,7 +331,7 @@ module kn_mem
       .push_i (b_err),
       .data_i (wr_err_in),
       .full_o (wr_err_full),
-      .pop_i  (!err_from_rd && err_mem_ready_i),
+      .pop_i  (!err_from_rd && err_mem_ready_i && !wr_err_empty),
       .data_o (wr_err_head),
       .empty_o(wr_err_empty),
       // verilator lint_off PINCONNECTEMPTY

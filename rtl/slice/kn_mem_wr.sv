@@ -348,7 +348,7 @@ module kn_mem_wr
       .push_i (issue_go),
       .data_i ({issue_idx, trk_line_q[issue_idx], trk_part_q[issue_idx]}),
       .full_o (aw_full),
-      .pop_i  (awready_i),
+      .pop_i  (awvalid_o && awready_i),
       .data_o (aw_head),
       .empty_o(aw_empty),
       // verilator lint_off PINCONNECTEMPTY
@@ -374,7 +374,7 @@ module kn_mem_wr
       // verilator lint_off PINCONNECTEMPTY
       .full_o (),
       // verilator lint_on PINCONNECTEMPTY
-      .pop_i  (wready_i),
+      .pop_i  (w_fire),
       .data_o (w_head),
       .empty_o(w_empty),
       .count_o(w_count)

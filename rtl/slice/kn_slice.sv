@@ -90,7 +90,7 @@ module kn_slice
   localparam int unsigned SET_W = $clog2(NUM_SETS);
   localparam int unsigned ErrSources = 3;
 
-  // Internal connections, named source_destination_meaning
+  // From ingress
   logic                                                    ingress_tagpipe_replay_pop;
   logic                                                    ingress_tagpipe_valid;
   kn_pipe_op_t                                             ingress_tagpipe_op;
@@ -98,6 +98,8 @@ module kn_slice
   logic                                                    ingress_maint_ready;
   logic                                                    ingress_data_fix_ready;
   kn_wdata_t                                               ingress_data_wdb_rd_data;
+
+  // From the tag pipe
   logic                                                    tagpipe_ingress_init_done;
   logic                                                    tagpipe_ingress_admit;
   logic                                                    tagpipe_ingress_replay_valid;
@@ -134,6 +136,8 @@ module kn_slice
   logic                      [                       63:0] tagpipe_csr_stat_data;
   logic                                                    tagpipe_err_valid;
   kn_err_t                                                 tagpipe_err;
+
+  // From the MSHRs
   logic                                                    mshr_tagpipe_hit_t2;
   logic                      [              KN_MSHR_W-1:0] mshr_tagpipe_idx_t2;
   logic                                                    mshr_tagpipe_no_alloc_t2;
@@ -157,6 +161,8 @@ module kn_slice
   logic                                                    mshr_mem_req_valid;
   kn_mshr_pkg::kn_mshr_req_t                               mshr_mem_req;
   logic                      [              KN_LINE_W-1:0] mshr_mem_line;
+
+  // From the memory master
   logic                                                    mem_tagpipe_wb_hit_t2;
   logic                                                    mem_tagpipe_wb_fwd_t2;
   logic                      [                KN_WB_W-1:0] mem_tagpipe_wb_fwd_idx_t2;
@@ -180,6 +186,8 @@ module kn_slice
   logic                                                    mem_mshr_req_blocked;
   logic                      [              KN_MSHR_W-1:0] mem_mshr_fill_idx;
   logic                      [              KN_MSHR_W-1:0] mem_mshr_line_idx;
+
+  // From the data array
   logic                      [                KN_WAYS-1:0] data_tagpipe_locked_ways_t2;
   logic                                                    data_tagpipe_rmw_done;
   logic                      [                  SET_W-1:0] data_tagpipe_rmw_done_set;

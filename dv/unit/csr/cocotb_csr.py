@@ -149,14 +149,26 @@ async def held_until_init(dut):
     await env.start(wait_init=False)
     init_end = max(env.slices.init_at)
 
-    # An access presented right after reset waits for every slice
-    task = cocotb.start_soon(env.read(off("ID")))
-    while not task.done():
+    # An access whose setup phase is in the first cycle after reset waits for
+    # every slice. It is driven by hand because the APB master starts a cycle later.
+    dut.apb_paddr_i.value = off("ID")
+    dut.apb_pwrite_i.value = 0
+    dut.apb_pstrb_i.value = 0
+    dut.apb_penable_i.value = 0
+    dut.apb_psel_i.value = 1
+    await RisingEdge(dut.clk_i)
+    dut.apb_penable_i.value = 1
+    while True:
         await FallingEdge(dut.clk_i)
         if get(dut.apb_pready_o):
-            assert env.slices.cycle > init_end, f"PREADY at cycle {env.slices.cycle} before init end {init_end}"
-    assert task.result() == 0x4B4E4C43
-    assert env.slices.cycle <= init_end + 4 + 3, "access held longer than needed"
+            break
+        assert env.slices.cycle <= init_end + 4 + 3, "access held longer than needed"
+    assert env.slices.cycle > init_end, f"PREADY at cycle {env.slices.cycle} before init end {init_end}"
+    assert get(dut.apb_prdata_o) == 0x4B4E4C43
+    assert not get(dut.apb_pslverr_o)
+    await RisingEdge(dut.clk_i)
+    dut.apb_psel_i.value = 0
+    dut.apb_penable_i.value = 0
 
     # Back-to-back accesses afterwards have no wait state
     for _ in range(2):
@@ -302,7 +314,8 @@ async def injection(dut):
     await FallingEdge(dut.clk_i)
     assert get(dut.csr_slice_inject_o) == 1 << target
     cfg = unpack(get(dut.csr_slice_inject_cfg_o), INJECT)
-    assert cfg == {"tag": 0, "double_bit": 1, "bit0": 3 * 72 + 5, "bit1": 3 * 72 + 70}, cfg
+    # Data flips arrive as bank-row bits: granule data bits first, check bytes above bit 511
+    assert cfg == {"tag": 0, "double_bit": 1, "bit0": 3 * 64 + 5, "bit1": 512 + 3 * 8 + 6}, cfg
     assert await env.read(off("ECC_INJECT")) == value
 
     # Done from another slice is ignored, from the target clears ARM

@@ -12,6 +12,7 @@ from unit.ingress.kn_fields import (DATA_OP, ERR, FILL, INJECT, MSHR_INFO, RSP_A
                                     WB_DATA, WDATA, DOP_CLEAN, DOP_READ, DOP_RMW, DOP_VICTIM,
                                     DOP_WRITE_AROUND, DOP_WRITE_FULL, OKAY, EXOKAY, SLVERR,
                                     OP_ATOMIC, OP_READ, OP_WRITE, ERR_DATA_CE, ERR_DATA_UE)
+from unit.ingress.kn_fields import DOP_ECC_FIX, DOP_SCRUB
 import data_model as dm
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
@@ -808,3 +809,82 @@ async def test_hit_throughput(dut):
         tb.bubbles.clear()
     assert results["reads"] >= 0.95, f"read hits {results['reads']:.3f} lines per cycle"
     assert results["mix"] >= 0.85, f"2:1 mix {results['mix']:.3f} lines per cycle"
+
+
+@cocotb.test()
+async def test_scrub_and_fix(dut):
+    """A scrub read reports what it finds with SCRUB set and asks for a
+    correction of a single error; the correction rewrites the row, so a second
+    scrub and a read find it clean; a double error is reported as
+    uncorrectable."""
+    tb = DataTb(dut, 12)
+    await tb.start()
+    tag = 0
+    for g in range(8):
+        s, w = 4 * (g % 4) + 2, 15 - g
+        bit = g * 64 + tb.rng.randrange(64) if g % 2 == 0 else 512 + 8 * g + tb.rng.randrange(8)
+        await tb.inject(bit)
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+        await tb.drain()
+        assert tb.model.failing_granules(s, w) == ([g], [])
+        tb.errs.clear()
+        tb.fixes.clear()
+        tb.rdata.clear()
+        tb.wb.clear()
+
+        # scrub: one correctable event, one correction request, nothing else
+        tb.op(DOP_SCRUB, s, w)
+        await tb.drain()
+        assert [(e["kind"], e["set"], e["way"], e["granule"], e["scrub"]) for _, e in tb.errs] == \
+            [(ERR_DATA_CE, s, w, g, 1)], f"scrub of granule {g}: {tb.errs}"
+        assert tb.fixes == [(s, w)]
+        assert not tb.rdata and not tb.wb, "a scrub answered a port or wrote back"
+
+        # correction: the row is clean afterwards
+        tb.model.fix(s, w)
+        tb.op(DOP_ECC_FIX, s, w)
+        await tb.drain()
+        assert tb.model.failing_granules(s, w) == ([], [])
+        tb.errs.clear()
+        tb.fixes.clear()
+        tb.op(DOP_SCRUB, s, w)
+        tb.read(s, w, tag=tag)
+        await tb.drain()
+        assert not tb.errs and not tb.fixes, f"row still failing after the correction: {tb.errs}"
+        rsp = tb.find_rsp(1, tag)
+        assert rsp["resp"] == OKAY and rsp["data"] == tb.model.read(s, w)[0]
+        tag += 1
+
+    # a double error is reported by the scrub as uncorrectable
+    s, w = 5, 9
+    await tb.inject(3 * 64 + 7, 3 * 64 + 40)
+    tb.write_full(s, w, tb.rng.getrandbits(512))
+    await tb.drain()
+    assert tb.model.failing_granules(s, w) == ([], [3])
+    tb.errs.clear()
+    tb.op(DOP_SCRUB, s, w)
+    await tb.drain()
+    assert [(e["kind"], e["set"], e["way"], e["granule"], e["scrub"]) for _, e in tb.errs] == \
+        [(ERR_DATA_UE, s, w, 3, 1)], f"scrub of a double error: {tb.errs}"
+
+
+@cocotb.test()
+async def test_correction_silent(dut):
+    """An ECC correction reports no event of its own, also when its reread
+    finds the single error it removes."""
+    tb = DataTb(dut, 13)
+    await tb.start()
+    for g in (0, 5):
+        s, w = 6 + g, 4 + g
+        await tb.inject(g * 64 + 9)
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+        await tb.drain()
+        tb.errs.clear()
+        tb.model.fix(s, w)
+        tb.op(DOP_ECC_FIX, s, w)
+        await tb.drain()
+        assert not tb.errs, f"correction reported {tb.errs}"
+        tb.read(s, w, tag=g)
+        await tb.drain()
+        rsp = tb.find_rsp(1, g)
+        assert not tb.errs and rsp["resp"] == OKAY and rsp["data"] == tb.model.read(s, w)[0]

@@ -140,6 +140,20 @@ class DataArray:
         data, single, double = self.row(set_, way).decode()
         return join(data), any(double), any(single), any(double)
 
+    def fix(self, set_, way):
+        """ECC correction: rewrites correctable granules with good check bits."""
+        row = self.row(set_, way)
+        data, single, double = row.decode()
+        for g in range(8):
+            if single[g] and not double[g]:
+                row.data[g] = data[g]
+                row.check[g] = SECDED.encode(data[g])
+
+    def failing_granules(self, set_, way):
+        """Granules with a correctable and with an uncorrectable error."""
+        _, single, double = self.row(set_, way).decode()
+        return ([g for g in range(8) if single[g] and not double[g]], [g for g in range(8) if double[g]])
+
     def victim(self, set_, way):
         data, _, double = self.row(set_, way).decode()
         strb = 0
