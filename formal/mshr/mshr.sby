@@ -1,22 +1,37 @@
-# kn_mshr with kn_mem at 4 MSHRs, 2 write-back and 4 tracking entries: one MSHR per
-# line, no read or write passing an older access to its line, and retirement
-# within FILL_BOUND cycles of the fill (unbounded proof with abc pdr)
+# kn_mshr with kn_mem at 4 MSHRs, 4 lines, 2 write-back and 4 tracking entries.
+# line: one MSHR per line, unbounded (abc pdr).
+# order: no read passes a tracked write to its line and no write passes an
+# older write or an outstanding read of its line, unbounded (2-induction).
+# retire: retirement within RETIRE_BOUND (150) cycles of the fill handshake,
+# unbounded (14-induction; the base case runs on bitwuzla, which is faster
+# there, and the induction step on yices).
+# cover: the environment reaches a parked read, a forward, a chained write,
+# a failed fill, a list of two, two closed lists and the last entry retiring.
 [tasks]
-prove
-bmc
+line proof
+order proof
+retire proof
+cover
 
 [options]
-prove: mode prove
-prove: depth 8
-bmc: mode bmc
-bmc: depth 16
+proof: mode prove
+cover: mode cover
+order: depth 2
+retire: depth 14
+cover: depth 24
 
 [engines]
-prove: abc pdr
-bmc: smtbmc bitwuzla
+line: abc pdr
+order: smtbmc yices
+retire: smtbmc --basecase bitwuzla
+retire: smtbmc --induction yices
+cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
+line: read_slang -D KN_LINE kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
+order: read_slang -D KN_ORDER -D KN_INVARIANTS kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
+retire: read_slang -D KN_RETIRE -D KN_INVARIANTS kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
+cover: read_slang -D KN_COVER kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
 prep -top kn_mshr_formal
 memory_map
 opt_clean

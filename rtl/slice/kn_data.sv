@@ -882,8 +882,13 @@ module kn_data
   logic [RspCountW-1:0] rsp_free_q;
   logic [RspCountW-1:0] ack_free_q;
 
-  assign rsp_avail = rsp_free_q > RspCountW'(tagpipe_data_rsp_reserve_t4_i);
-  assign ack_avail = ack_free_q > RspCountW'(tagpipe_data_ack_reserve_t4_i);
+  // The tag pipe decided in T3 on last cycle's free count, so unless the
+  // merge was already waiting (then T3 reserves nothing) it leaves one entry
+  // for the reservation that may come with the next T4
+  assign rsp_avail = rsp_free_q > (RspCountW'(tagpipe_data_rsp_reserve_t4_i)
+      + RspCountW'(!data_tagpipe_merge_wait_o));
+  assign ack_avail = ack_free_q > (RspCountW'(tagpipe_data_ack_reserve_t4_i)
+      + RspCountW'(!data_tagpipe_merge_wait_o));
 
   kn_fill_merge #(
       .NUM_SETS  (NUM_SETS),

@@ -325,7 +325,9 @@ module kn_mshr
     end
   end
 
-  assign info_idx = data_mshr_merge_start_i ? merge_start_idx : merge_idx_q;
+  // The walk reads the entry from the cycle after its start. A start in the
+  // cycle of the previous walk's last pop must not change what that pop sees.
+  assign info_idx = merge_idx_q;
 
   // Closed lists wait here for their bank write, so the next walk can start
   // in the cycle of the closing pop. Done and error name the oldest of them.
@@ -461,17 +463,35 @@ module kn_mshr
   entry_idx_t inval_pick;
   logic inval_load;
 
+  logic [NUM_ENTRIES-1:0] inval_gnt;
+
+  // Entries take turns, so a slow ingress cannot starve a high index
   always_comb begin
-    inval_pick = '0;
-    for (int i = NUM_ENTRIES - 1; i >= 0; i--) begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
       inval_pending[i] = (state_q[i] == StInval);
-      if (inval_pending[i]) begin
-        inval_pick = entry_idx_t'(i);
-      end
     end
   end
 
   assign inval_load = !inval_valid_q && (inval_pending != '0);
+
+  kn_rr_arb #(
+      .N(NUM_ENTRIES)
+  ) u_inval_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (inval_pending),
+      .gnt_o   (inval_gnt),
+      .accept_i(inval_load)
+  );
+
+  always_comb begin
+    inval_pick = '0;
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (inval_gnt[i]) begin
+        inval_pick |= entry_idx_t'(i);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
