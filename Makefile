@@ -58,9 +58,9 @@ csr_TOP := kn_csr
 BUILDS := $(SHIPPED_BUILDS) $(UNIT_BUILDS)
 RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
 
-.PHONY: test-top ci lint lint-format lint-verible test elab model formal mutants mutants-ci format check-builds
+.PHONY: test-top test-full ci lint lint-format lint-verible test elab model formal mutants mutants-ci format check-builds
 
-ci: lint test elab mutants-ci
+ci: lint test elab formal mutants-ci
 
 # Every file list of a build and every file in it must be there
 check-builds:
@@ -96,17 +96,22 @@ lint-verible:
 format:
 	verible-verilog-format --flagfile=.verible-format --inplace $(RTL_SOURCES)
 
-# Top-level tests run in their own target until the whole block passes them
-# (see the known issues in README.md)
+# CI runs the unit tests and the top-level tests at the layout size; the
+# full-size top-level tests take a model build of their own (make test-full)
 test:
 	mkdir -p $(BUILD)
-	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m "not top" \
+	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m "not full" \
 	  --junitxml=$(BUILD)/test_results.xml dv
 
 test-top:
 	mkdir -p $(BUILD)
-	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m top \
+	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m "top and not full" \
 	  --junitxml=$(BUILD)/test_top_results.xml dv/top
+
+test-full:
+	mkdir -p $(BUILD)
+	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m full \
+	  --junitxml=$(BUILD)/test_full_results.xml dv/top
 
 elab: check-builds $(addprefix elab-,$(BUILDS))
 

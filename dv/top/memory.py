@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.constants import AxiResp
@@ -25,7 +25,9 @@ class Timing:
 
 # An idle cocotbext-axi source drives a queued beat on the clock edge after
 # the send, and the handshake lands one edge later, so responses are queued
-# two edges before the latency runs out.
+# two edges before the latency runs out. They are queued at the falling edge:
+# a send at the rising edge raced the source's own loop on that edge, which
+# sometimes drove the beat at once and answered one cycle early.
 SOURCE_EDGES = 2
 
 
@@ -57,7 +59,7 @@ class _LatencyRead(AxiRamRead):
 
     async def _answer(self):
         while True:
-            await RisingEdge(self.clock)
+            await FallingEdge(self.clock)
             if not self.pending:
                 continue
             now = self.owner.now()
@@ -112,7 +114,7 @@ class _LatencyWrite(AxiRamWrite):
 
     async def _answer(self):
         while True:
-            await RisingEdge(self.clock)
+            await FallingEdge(self.clock)
             now = self.owner.now()
             due = [entry for entry in self.pending if entry[0] <= now]
             if not due:
@@ -155,6 +157,13 @@ class KnMemory(AxiRam):
         self.read_if._process_read_init(self)
         self.write_if.__class__ = _LatencyWrite
         self.write_if._process_write_init(self)
+        # The stock engines start in the constructor when the reset input reads
+        # as released, and a reset input that starts low never gives the edge
+        # that would stop them. Stop them here, so that only the engines above
+        # run, from the next reset release on.
+        for engine in (self.read_if, self.write_if):
+            engine._handle_reset(True)
+            engine._reset_state = True
         self.write_if.w_channel.queue_occupancy_limit = 8
         for channel in (self.read_if.ar_channel, self.write_if.aw_channel, self.write_if.w_channel):
             channel._transaction_obj = _stamped(channel._transaction_obj, now)

@@ -18,5 +18,6 @@ def test_bursts(case):
     run_top("cocotb_bursts", case, "layout")
 
 
+@pytest.mark.full
 def test_bursts_same_id_across_slices_full():
     run_top("cocotb_bursts", "bursts_same_id_across_slices", "full")

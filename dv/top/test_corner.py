@@ -11,7 +11,6 @@ def test_read_miss_of_dirty_victim_in_writeback():
     run_top("cocotb_corner", "read_miss_of_dirty_victim_in_writeback", "layout")
 
 
-@pytest.mark.xfail(reason="feature not built yet: partition way masks", strict=False)
 def test_rmw_then_evict():
     run_top("cocotb_corner", "rmw_then_evict", "layout")
 
@@ -36,5 +35,6 @@ def test_two_slices_one_port():
     run_top("cocotb_corner", "two_slices_one_port", "layout")
 
 
+@pytest.mark.full
 def test_two_slices_one_port_full():
     run_top("cocotb_corner", "two_slices_one_port", "full")

@@ -6,9 +6,6 @@ from top.runner import run_top
 
 pytestmark = pytest.mark.top
 
-LOG = pytest.mark.xfail(reason="feature not built yet: error counters and log", strict=False)
-
-
 @pytest.mark.parametrize("case", [
     "errors_memory_read",
     "errors_memory_write",
@@ -19,12 +16,9 @@ def test_errors(case):
     run_top("cocotb_errors", case, "layout")
 
 
-@LOG
 def test_errors_memory_read_logged():
     run_top("cocotb_errors", "errors_memory_read_logged", "layout")
 
 
-@pytest.mark.xfail(reason="feature not built yet: error log and maintenance commands",
-                   strict=False)
 def test_errors_memory_write_logged():
     run_top("cocotb_errors", "errors_memory_write_logged", "layout")

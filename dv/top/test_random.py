@@ -7,6 +7,7 @@ from top.runner import run_top
 pytestmark = pytest.mark.top
 
 
+@pytest.mark.full
 def test_random_hot_lines_full():
     run_top("cocotb_random", "random_hot_lines", "full")
 

@@ -11,6 +11,7 @@ def test_smoke_every_port_every_slice():
     run_top("cocotb_smoke", "smoke_every_port_every_slice", "layout")
 
 
+@pytest.mark.full
 def test_smoke_every_port_every_slice_full():
     run_top("cocotb_smoke", "smoke_every_port_every_slice", "full")
 
@@ -19,6 +20,7 @@ def test_first_cycle_after_reset():
     run_top("cocotb_smoke", "first_cycle_after_reset", "layout")
 
 
+@pytest.mark.full
 def test_first_cycle_after_reset_full():
     run_top("cocotb_smoke", "first_cycle_after_reset", "full")
 
@@ -27,6 +29,5 @@ def test_smoke_axi_master():
     run_top("cocotb_smoke", "smoke_axi_master", "layout")
 
 
-@pytest.mark.xfail(reason="feature not built yet: APB register block", strict=False)
 def test_smoke_registers():
     run_top("cocotb_smoke", "smoke_registers", "layout")

@@ -139,20 +139,20 @@ module kn_mem_chk
 
   // Sampling the reset as data is what this check is about
   /* verilator lint_off SYNCASYNCNET */
-  // Reset seen at an earlier edge. The first edge is what clears a flop
-  // that starts in reset with no falling edge to trigger it in simulation,
-  // and the asynchronous reset lands in the same time step as that edge, so
-  // the check starts at the second edge of reset.
+  // Reset seen at the two edges before. A flop that starts in reset with no
+  // falling edge to trigger it in simulation is cleared by the first edge,
+  // and the synchronized reset of the slice may itself start released and
+  // fall only after that edge, so the check starts at the third edge.
   /* verilator lint_off PROCASSINIT */
-  bit in_reset_q = 1'b0;
+  bit [1:0] in_reset_q = 2'b00;
   /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk_i) begin
-    in_reset_q <= !rst_ni;
+    in_reset_q <= {in_reset_q[0], !rst_ni};
   end
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk_i) !rst_ni && in_reset_q |-> !m_axi_rready_o && !m_axi_bready_o)
+  assert property (@(posedge clk_i) !rst_ni && (&in_reset_q) |-> !m_axi_rready_o && !m_axi_bready_o)
   else $error("memory port ready during reset");
   /* verilator lint_on SYNCASYNCNET */
 

@@ -16,7 +16,7 @@ from unit.ingress.kn_fields import DOP_ECC_FIX, DOP_SCRUB
 import data_model as dm
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
-RSP_DEPTH = 4
+RSP_DEPTH = 8
 CREDITS = 4
 STARVE = 16
 FULL = (1 << 64) - 1

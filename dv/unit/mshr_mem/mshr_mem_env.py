@@ -325,11 +325,6 @@ class Env:
             self.inval_done_due.append((self.cycle + 5, idx))
         if self.sig("err_valid") and self.sig("err_ready"):
             self.err_events.append((self.sig("err_kind"), self.sig("err_line")))
-        if self.merge is not None and self.merge.get("info") is None:
-            self.merge["info"] = {
-                "line": self.sig("info_line"), "no_alloc": self.sig("info_no_alloc"),
-                "wr_reserved": self.sig("info_wr_reserved"), "wb": self.sig("info_wr_wb_idx"),
-            }
 
     # Tag pipe: pick, T3 decision with the corrections against T4 and T5, T4 commit
 
@@ -538,6 +533,14 @@ class Env:
 
     def _data_unit_a(self):
         d = self.dut
+        # The entry's record is shown from the cycle after the merge start, so
+        # a start in the cycle of the previous walk's last pop leaves that pop alone
+        if self.merge is not None and self.merge.get("info") is None \
+                and self.cycle > self.merge["start_cycle"]:
+            self.merge["info"] = {
+                "line": self.sig("info_line"), "no_alloc": self.sig("info_no_alloc"),
+                "wr_reserved": self.sig("info_wr_reserved"), "wb": self.sig("info_wr_wb_idx"),
+            }
         # Bank writes finish in the order the lists closed
         if self.done_queue and self.cycle >= self.done_queue[0][0]:
             _, resp = self.done_queue.popleft()
@@ -573,7 +576,7 @@ class Env:
             entry = self.mshr[idx]
             assert resp == (RESP_SLVERR if entry["fail"] else RESP_OKAY), "fill response"
             self.merge = {"idx": idx, "resp": resp, "data": data, "written": 0, "info": None,
-                          "pos": 0}
+                          "pos": 0, "start_cycle": self.cycle}
             d.merge_start.value = 1
             d.merge_idx.value = idx
         elif closing:
