@@ -1,0 +1,43 @@
+# OpenROAD flow configuration of every Knighton-LLC build on ASAP7.
+#
+# syn/flow.mk passes the unit (KN_UNIT), its sources (KN_VERILOG_FILES), its
+# top-level parameters (KN_TOP_PARAMS), the size (KN_SIZE) and whether to keep
+# the hierarchy (KN_HIERARCHICAL).
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(KN_UNIT)
+export DESIGN_NICKNAME = $(KN_UNIT)
+export FLOW_VARIANT = $(KN_SIZE)
+
+export VERILOG_FILES = $(KN_VERILOG_FILES)
+export VERILOG_TOP_PARAMS = $(KN_TOP_PARAMS)
+KN_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+export SDC_FILE = $(KN_SYN_DIR)constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = $(KN_HIERARCHICAL)
+export ADDER_MAP_FILE =
+
+# Slow corner for optimization, both corners for sign-off. The macro
+# libraries have one corner, so both corners read the same one.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros that the ASAP7 RAM wrappers can tile
+KN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+export TMPDIR = /tmp

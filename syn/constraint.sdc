@@ -1,0 +1,36 @@
+# Timing constraints of every Knighton-LLC build, in ASAP7 units (ps).
+
+set clk_period 2350
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+# Port budget
+#
+# Most signals between units leave or land at a flop on at least one side, so
+# the far side is given 30% of the period (max) and a feedthrough keeps 40%.
+# Paths that cross units are timed whole in the kn_top synthesis. The minimum
+# is the fast-corner clock-to-output of an ASAP7 flop (about 32 ps), and
+# outputs promise the same to their receivers, so the hold checks of the two
+# sides of a boundary agree.
+set port_max [expr {0.3 * $clk_period}]
+set port_min 30
+
+# At the top level rst_ni is the raw asynchronous reset and reaches only the
+# reset synchronizer, whose flops are cleared asynchronously and release the
+# reset two cycles later, so the port itself is not timed. In a unit build
+# rst_ni stands for that synchronizer's output and is timed like any input,
+# which checks recovery and removal at every reset pin.
+set top_reset [expr {$::env(DESIGN_NAME) eq "kn_top"}]
+if {$top_reset} {
+  set_false_path -from [get_ports rst_ni]
+}
+set timed_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {!$top_reset || [get_property $port name] ne "rst_ni"} {
+    lappend timed_inputs $port
+  }
+}
+
+set_input_delay -clock clk_i -max $port_max $timed_inputs
+set_input_delay -clock clk_i -min $port_min $timed_inputs
+set_output_delay -clock clk_i -max $port_max [all_outputs]
+set_output_delay -clock clk_i -min [expr {-$port_min}] [all_outputs]

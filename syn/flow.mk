@@ -1,0 +1,116 @@
+# Synthesis, layout and the gate-level check on ASAP7 with the OpenROAD flow.
+#
+#   make synth                     kn_top at the full size, hierarchical
+#   make synth UNIT=kn_tagpipe     one or more units (SIZE=full or layout)
+#   make pnr UNIT=kn_ingress       one unit of the layout build to route
+#   make pnr                       every unit of the layout build in turn
+#   make gls                       reset check of the synthesized kn_csr
+
+SYN_BUILD ?= $(abspath $(CURDIR)/../build/syn)
+SYN_CONFIG := $(CURDIR)/syn/config.mk
+UNIT ?=
+SIZE ?=
+PNR_STAGE ?= finish
+
+# One layout run of about 60,000 cells takes 18 GB, so a unit past this size
+# is refused before floorplan and has to be split
+PNR_MAX_CELLS ?= 40000
+
+# Units of the layout build, laid out one by one
+LAYOUT_UNITS := kn_csr kn_maint kn_ingress kn_tagpipe kn_mshr kn_mem kn_data kn_dist
+LAYOUT_PARAMS := NUM_PORTS=2 NUM_CORE_PORTS=1 NUM_SLICES=2 NUM_SETS=256
+HIERARCHICAL_UNITS := kn_top kn_slice
+
+# File lists of each unit, read after the ASAP7 primitives
+kn_top_LISTS := rtl/kn_top_asap7.f
+kn_slice_LISTS := rtl/kn_top_asap7.f
+kn_dist_LISTS := rtl/dist.f
+kn_tagpipe_LISTS := rtl/tagpipe.f
+kn_ingress_LISTS := rtl/ingress_data.f
+kn_data_LISTS := rtl/ingress_data.f
+kn_mshr_LISTS := rtl/mshr_mem.f
+kn_mem_LISTS := rtl/mshr_mem.f
+kn_maint_LISTS := rtl/maint.f
+kn_csr_LISTS := rtl/csr.f
+
+# The behavioral RAMs and the macro models are for simulation only, so they are
+# dropped from every synthesis source list, as are files listed twice.
+SYN_SIM_ONLY := rtl/common/kn_ram_1rw.sv rtl/common/kn_ram_1r1w.sv
+syn_list_files = $(shell sed -e 's://.*$$::' $(1) | awk 'NF { print $$1 }')
+syn_sources = $(shell printf '%s\n' $(call syn_list_files,rtl/common_asap7.f $($(1)_LISTS)) \
+  | awk '!seen[$$0]++' \
+  | grep -v -x -F $(addprefix -e ,$(SYN_SIM_ONLY) $(call syn_list_files,rtl/common_asap7_sim.f)))
+syn_module_file = $(shell grep -l -E '^module $(1)\b' $(call syn_sources,$(1)) 2>/dev/null)
+syn_layout_params = $(foreach p,$(LAYOUT_PARAMS),$(if $(shell grep -E -q \
+  '^\s*parameter\b.*\b$(firstword $(subst =, ,$(p)))\b' $(call syn_module_file,$(1)) \
+  && echo yes),$(subst =, ,$(p))))
+
+# Environment of one flow run: unit $(1), size $(2)
+syn_env = KN_UNIT=$(1) KN_SIZE=$(2) \
+  KN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(call syn_sources,$(1)))" \
+  KN_TOP_PARAMS="$(if $(filter layout,$(2)),$(call syn_layout_params,$(1)))" \
+  KN_HIERARCHICAL=$(if $(filter $(1),$(HIERARCHICAL_UNITS)),1,0)
+syn_results = $(SYN_BUILD)/$(1)/results/asap7/$(1)/$(2)
+syn_reports = $(SYN_BUILD)/$(1)/reports/asap7/$(1)/$(2)
+
+# One flow run: synthesis of SYN_RUN_UNIT at SYN_RUN_SIZE and the slow-corner
+# report of its netlist, then with SYN_RUN_LAYOUT the layout up to PNR_STAGE
+# and the sign-off check
+SYN_RUN_UNIT ?=
+SYN_RUN_SIZE ?=
+SYN_RUN_LAYOUT ?=
+SYN_RUN_STAGE = $(PNR_STAGE)
+syn_run = cd $(SYN_BUILD)/$(SYN_RUN_UNIT) && $(call syn_env,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE)) \
+  TMPDIR=/tmp $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
+SYN_RUN_REPORTS = $(call syn_reports,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE))
+
+.PHONY: synth pnr gls syn-run
+
+syn-run:
+	@[ -n "$${FLOW_HOME:-}" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@[ -n "$($(SYN_RUN_UNIT)_LISTS)" ] || { echo "no file list for unit $(SYN_RUN_UNIT)"; exit 1; }
+	@for list in rtl/common_asap7.f $($(SYN_RUN_UNIT)_LISTS); do \
+	  [ -f $$list ] || { echo "$(SYN_RUN_UNIT): missing file list $$list"; exit 1; }; done
+	mkdir -p $(SYN_BUILD)/$(SYN_RUN_UNIT)
+	$(syn_run) synth
+	$(syn_run) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=kn_synth_timing \
+	  KN_REPORT=$(SYN_RUN_REPORTS)/kn_synth_timing.rpt
+	grep -E '^(cells|area|wns|path|internal)' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt
+ifneq ($(SYN_RUN_LAYOUT),)
+	@cells=$$(awk '/^cells/ { print $$2 }' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt); \
+	[ "$$cells" -le $(PNR_MAX_CELLS) ] || { \
+	  echo "$(SYN_RUN_UNIT): $$cells cells, over the layout limit of $(PNR_MAX_CELLS)"; exit 1; }
+	$(syn_run) $(SYN_RUN_STAGE)
+	@[ "$(SYN_RUN_STAGE)" = finish ] || { echo "$(SYN_RUN_UNIT): stopped at $(SYN_RUN_STAGE), not signed off"; exit 1; }
+	$(syn_run) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=kn_signoff \
+	  KN_TIMING_STAGE=final KN_REPORT=$(SYN_RUN_REPORTS)/kn_signoff.rpt \
+	  || { grep -E '^(unrouted|drc|slack|signoff)' $(SYN_RUN_REPORTS)/kn_signoff.rpt; exit 1; }
+	grep -E '^(unrouted|drc|slack|signoff)' $(SYN_RUN_REPORTS)/kn_signoff.rpt
+endif
+
+# Units run one after the other, and every unit runs even when one fails
+syn_each = failed=; for unit in $(1); do \
+	  $(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$$unit SYN_RUN_SIZE=$(2) \
+	    SYN_RUN_LAYOUT=$(3) || failed="$$failed $$unit"; \
+	done; [ -z "$$failed" ] || { echo "failed:$$failed"; exit 1; }
+
+synth:
+	@$(call syn_each,$(or $(UNIT),kn_top),$(or $(SIZE),full))
+
+pnr:
+	@$(call syn_each,$(or $(UNIT),$(LAYOUT_UNITS)),layout,1)
+
+# Gate-level check of the layout-size kn_csr netlist from X
+GLS_UNIT := kn_csr
+GLS_NETLIST := $(call syn_results,$(GLS_UNIT),layout)/1_2_yosys.v
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_MACROS = $(call syn_list_files,rtl/common_asap7_sim.f)
+
+gls:
+	$(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$(GLS_UNIT) SYN_RUN_SIZE=layout
+	mkdir -p $(SYN_BUILD)/gls
+	iverilog -g2012 -o $(SYN_BUILD)/gls/kn_csr_gls.vvp -s kn_gls_tb \
+	  rtl/common/kn_pkg.sv syn/gls_tb.sv $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS)
+	vvp -n $(SYN_BUILD)/gls/kn_csr_gls.vvp | tee $(SYN_BUILD)/gls/kn_csr_gls.log
+	grep -q '^GLS PASS' $(SYN_BUILD)/gls/kn_csr_gls.log
