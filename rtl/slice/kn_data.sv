@@ -100,12 +100,15 @@ module kn_data
   // does, which the queue depth covers.
   localparam logic [QueueCountW-1:0] ThrottleLevel = QueueCountW'(2);
 
-  // Row of an operation
+  // Row of an operation; set fields are KN_SET_W_MAX wide, and only the
+  // slice's own set bits name a row
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic row_match(
       input logic [KN_SET_W_MAX-1:0] set_a, input logic [KN_WAY_W-1:0] way_a,
       input logic [KN_SET_W_MAX-1:0] set_b, input logic [KN_WAY_W-1:0] way_b);
     return (set_a[SET_W-1:0] == set_b[SET_W-1:0]) && (way_a == way_b);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [KN_STRB_W-1:0] granule_strb(input logic [KN_GRANS-1:0] granules);
     logic [KN_STRB_W-1:0] strb;
