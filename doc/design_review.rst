@@ -20,77 +20,77 @@ First review
      - Two misses to the same line arrive one cycle apart. The younger one looks up the MSHR table in T2 before the older one has allocated in T4, so both allocate and the line ends up in two ways. Write-back, RMW-lock and replay-queue lookups have the same gap.
      - data corruption
      - T3 corrects every T2 lookup by comparing line and set with the operations in T4 and T5.
-     - tagpipe unit test ``test_same_line_pairs`` (every same-line and same-set pair at distances 1 to 5) and the pipeline Murphi model, not written yet
+     - tag-pipe unit test ``pairs_same_line_and_set`` (every same-line and same-set pair at distances 1 to 5), passes; the pipeline Murphi model (*Knighton-LLC protocol models*)
    * - 2
      - A secondary decided in T3 while its MSHR's fill merge is ending is appended in T4 after the walk has passed. It is never answered, its ROB slot never fills and its ARID hangs.
      - hang
      - The append uses the entry state of its own cycle, and the merge takes a same-cycle append before it closes the list.
-     - mshr unit test ``test_secondary_at_fill`` (arrival swept across the fill cycle) and the retirement-bound property, not written yet
+     - MSHR unit test ``test_secondary_at_fill`` (arrival swept across the fill cycle), passes; the retirement proof of ``make formal``, passes within its stated assumptions
    * - 3
      - A partial write hits dirty line X in way w, and the next miss in the set evicts w (one-way mask). The victim read falls between the RMW read and write, so memory gets X without the write and the write lands in the new line.
      - data corruption
      - The RMW locks its row (set and way), and any access to the row waits in the bank until the RMW write is done.
-     - top test ``test_rmw_then_evict`` (one-way mask, partial write then evicting miss, checked against the model and memory), not written yet
+     - top test ``test_rmw_then_evict`` (one-way mask, partial write then evicting miss, checked against the model and memory) and data unit test ``test_rmw_lock_victim``, both pass
    * - 4
      - Exclusive writes to one line from two ports on consecutive cycles. The second checks its monitor in T3 before the first clears it in T4, so both get EXOKAY.
      - protocol violation
      - The T4 monitor clear is forwarded into the T3 check.
-     - top test ``test_exclusive_race`` (two ports, spacing 0 to 5 cycles), not written yet
+     - top test ``test_exclusive_race`` (two ports, spacing 0 to 5 cycles), passes
    * - 5
      - A read miss matches write-back entry e for forwarding in the cycle that e's W is accepted. The entry is freed and refilled by the next eviction, and the read copies the wrong line.
      - data corruption
      - An entry matched for forwarding stays pinned until the copy is done.
-     - slice test ``test_forward_during_w`` (read of an evicted line while its W is accepted, random W backpressure), not written yet
+     - MSHR and memory unit test ``test_forward_during_w`` (read of an evicted line while its W is accepted, random W backpressure) and top test ``test_read_of_evicted_line_during_w``, both pass
    * - 6
      - A partition throttled by its token bucket fills all 64 MSHRs with misses waiting for tokens. Other misses replay, the full replay queue closes ingress, and the hits of every partition stop.
      - hang, isolation loss
      - Tokens are taken when a miss commits, and ingress picks no request of a partition whose balance is not positive.
-     - top test ``test_regulator_isolation`` (a regulated partition streaming misses beside a hitting partition on other ports, throughput and miss rate checked), not written yet
+     - top test ``test_regulator_isolation`` (a regulated partition streaming misses beside a hitting partition on other ports, throughput and miss rate checked), passes
    * - 7
      - Two partial write-arounds to line A, the second held behind the first's B. A read of A forwards from the second entry, whose other bytes were never written.
      - data corruption
      - Forward only from the youngest entry and only when it holds the whole line with every strobe set, otherwise wait for every B and read memory.
-     - top test ``test_partial_writearound_read`` (I/O partial writes then a read inside the write window, and a read after evicting a line with an uncorrectable granule), not written yet
+     - top tests ``test_partial_writearound_read`` (I/O partial writes then a read inside the write window) and ``test_evicted_uncorrectable_granule``, both pass
    * - 8
      - A fill returns SLVERR with eight secondaries and a ninth request replayed on the line. The MSHR's invalidation is replayed behind that request, which waits for the MSHR, which waits for the invalidation.
      - hang
      - The invalidation carries its MSHR index and is exempt from replay rules 1 to 3 and from the pending check on its own line.
-     - top test ``test_fill_error_full_secondaries`` (every request answered, watchdog quiet), not written yet
+     - top test ``test_fill_error_full_secondaries`` (every request answered, watchdog quiet) and the MSHR unit test of the same name, both pass
    * - 9
      - A partial write miss is acknowledged in T4 and its tracker entry is reused. The fill then fails and the slice sends a second acknowledgement, which completes the new burst early and silently loses the first write.
      - protocol violation, lost write
      - A write that allocates with a fetch or joins an MSHR is acknowledged by the fill merge with the fill's response.
-     - top test ``test_write_miss_fill_error`` (SLVERR fill while the port keeps writing, no duplicate or early B), not written yet
+     - top test ``test_write_miss_fill_error`` (SLVERR fill while the port keeps writing, no duplicate or early B), passes
    * - 10
      - A dirty line waits in the write-back buffer behind memory backpressure when a clean by range starts. The walk finds no tag and the command completes while memory is stale.
      - stale memory after completion
      - A command completes only when every write tracked at its start or caused by it has its B, and an address walk replays on a tracked line.
-     - top test ``test_clean_with_backpressure`` (memory AW and W held, memory compared after completion), not written yet
+     - top test ``test_clean_with_backpressure`` (memory AW and W held, memory compared after completion), passes
    * - 11
      - An uncorrectable error in the tag of a pending way invalidates the way and drops secondary writes that were already merged and acknowledged.
      - lost write
      - The tag of a pending way is repaired from its MSHR's copy.
-     - top ECC test ``test_tag_double_pending``, not written yet
+     - top ECC test ``test_tag_double_pending``, passes
    * - 12
      - With the MSHR table full of streaming misses, a freed entry sits idle while the waiting miss comes back through the pipe, which gives 64 / 96 = 0.67 lines per cycle against 0.70.
      - target miss
      - The budget is 91 cycles from one allocation of an entry to the next, and waiting misses are woken when the fill arrives.
-     - performance test ``test_miss_stream_clean``, not written yet
+     - performance test ``test_miss_stream_clean``, measured 0.698 lines per cycle against 0.70 and listed as a known issue
    * - 13
      - Each port owns only 3 WDB slots against a slot round trip of 9 to 11 cycles, so one port reaches 0.82 on the 2:1 strobed hit mix. Ten ports writing the WDB directly would need ten writes per cycle.
      - target miss, infeasible RAM
      - A two-line data buffer per port at the slice, data credit returned at pick, and one WDB write per cycle at pick. At most 32 of the 64 misses can be fetch-merge writes.
-     - performance tests ``test_hit_mix_strobed`` (one port) and ``test_full_line_write_stream`` (0.5 lines per cycle), not written yet
+     - performance tests ``test_hit_mix_strobed`` (one port, 0.892 lines per cycle) and ``test_full_line_write_stream`` (0.500 lines per cycle), both pass
    * - 14
      - Occupancy read, quota compare, victim choice and counter update in one T3 cycle take about 2.8 ns against 2.35 ns.
      - timing failure
      - The quota compare moves to T2 on registered counters, counting same-partition allocations in T3 and T4 as made, and the update is done in T4.
-     - ``make synth`` slice timing report and top test ``test_quota_back_to_back``, not written yet
+     - ``make synth`` timing report of the tag pipe (see *Knighton-LLC synthesis and layout*) and top test ``test_quota_back_to_back``, which passes
    * - 15
      - Port p is answered by slice A (fills) and slice B (hits) at once. B runs out of credits to p while its bank keeps producing lines with nowhere to go.
      - lost data or forbidden stall
      - Each slice has a response FIFO of four lines and four acknowledgements, reserved in T4, bypassed when empty, and a full FIFO is a replay cause.
-     - top test ``test_two_slices_one_port``, not written yet
+     - top test ``test_two_slices_one_port``, passes at the layout size; its full-size twin runs in ``make test-full``
    * - 16
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
      - build infeasible
@@ -115,37 +115,37 @@ The second review walked the amended plan again. The plan held all six faults be
      - Operation A to line X is replayed and younger B to X queues behind it. A is picked, meets a new hazard and is replayed again, now entering the queue behind B. B is ready first and commits before A, so a write and a read of X are applied out of order.
      - data corruption
      - Every operation keeps the age it got at its first pick until it commits. Replay rule 2 matches only older queue entries, and an entry is ready only when no older entry for its line is queued.
-     - tagpipe unit test ``test_replay_twice_same_line`` and the pipeline Murphi model, not written yet
+     - tag-pipe unit tests ``storm_full_tables`` and ``pairs_same_line_and_set``, which check per-line age order on every commit, both pass; the pipeline Murphi model
    * - 2
      - A fill only gets bank cycles that the pipeline leaves free. A steady hit stream to its bank gives it none, so the MSHR never retires and the misses behind it starve.
      - hang
      - A fill that has waited 16 cycles asks ingress for one empty pick slot, which reaches the banks 6 cycles later and serves the oldest waiting fill. Fills wait at most about 24 cycles, and this enters the retirement bound.
-     - slice test ``test_fill_under_bank_hits`` and the MSHR retirement-bound property, not written yet
+     - data unit test ``test_bank_flood_fill``, passes; the retirement proof of ``make formal``
    * - 3
      - A partition's quota is lowered, or its mask moved, while it holds lines. At its quota it may only replace its own lines, which keeps occupancy level, and lines outside the new mask are never its candidates. Occupancy never falls and its lines stay in ways it no longer owns.
      - isolation loss
      - A miss of a partition above its quota, or at its quota with no own line among the candidates but own lines elsewhere in the set, evicts one of its own lines (outside the mask first) and is served without allocation.
-     - top test ``test_quota_shrink_mask_move`` (occupancy reaches the new quota, occupancy invariant checked), not written yet
+     - top test ``test_quota_shrink_mask_move`` and tag-pipe unit test ``quota_shrink_and_mask_move``, both pass
    * - 4
      - T4 reserves response FIFO entries for every response an operation will produce, misses included. Four pending misses hold all four entries for a memory round trip, so further misses and every hit replay.
      - target miss
      - T4 reserves entries only for operations answered without a fill. The fill merge takes an entry as it produces each response and waits when the FIFO is full, and meanwhile T4 reserves nothing, so the merge gets the next free entry.
-     - performance test ``test_miss_stream_clean`` with hits to the same slice and port, not written yet
+     - performance test ``test_miss_stream_clean_with_hits``, measured 0.692 lines per cycle against 0.70 and listed as a known issue; data unit test ``test_rsp_full_merge_wait``, passes
    * - 5
      - A partial write hit is acknowledged OKAY in T4, and its read-modify-write then finds an uncorrectable granule under its bytes. The port sees OKAY for a write stored with a failing granule.
      - protocol violation
      - A partial write hit is acknowledged after the ECC check of its RMW, with the resulting response, from an entry reserved in T4. Full-line write hits and write-arounds are still acknowledged in T4.
-     - top ECC test ``test_partial_write_uncorrectable``, not written yet
+     - top ECC test ``test_partial_write_uncorrectable``, fails in its final memory compare (a healed granule is written back with its strobes cleared) and is listed as a known issue
    * - 6
      - The slices' partition table copies are RAMs without reset. After reset they hold undefined masks, quotas and regulator settings until software writes every entry, so early traffic allocates in arbitrary ways and can be throttled at random.
      - data corruption, hang
      - During tag initialization every slice writes all 64 partition entries with the reset values before it returns any credit.
-     - reset test ``test_first_cycle_after_reset`` (random initial state, a request in the first cycle after initialization, default partition behaviour checked), not written yet
+     - reset test ``test_first_cycle_after_reset`` (random initial state, a request in the first cycle after initialization, default partition behaviour checked), passes at the layout size
 
 Found during design
 ===================
 
-Unit design and unit testing found the fault below in a rule of the reviewed plan. It was fixed in the RTL and in the specification.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too.
 
 .. list-table::
    :header-rows: 1
@@ -161,6 +161,26 @@ Unit design and unit testing found the fault below in a rule of the reviewed pla
      - hang
      - An operation replays for order only if an older operation to its line ahead of it in T4 or T5 replays, an older replay of its line is behind it (in T1, T2 or being picked), or an older entry for its line is in the replay queue.
      - tagpipe unit test ``storm_full_tables``
+   * - 2
+     - Random read hits to one slice, one offered per cycle. A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so four entries carry at most about 0.8 lines per cycle against the 0.95 target.
+     - target miss
+     - The response FIFO holds eight lines and eight acknowledgements.
+     - performance test ``test_read_hits``
+   * - 3
+     - Four MSHRs whose fills fail while ingress takes three cycles to accept each fill-error invalidation. The invalidations were offered lowest index first, so entry 3 waited forever while entries 0 to 2 failed again and again.
+     - hang
+     - Waiting invalidations are offered round-robin.
+     - bounded run of the MSHR retirement harness with a slow ingress; retirement proof of ``make formal``
+   * - 4
+     - A memory that holds its AR, AW and W ready high. The memory master popped its request queues on ready alone, so empty queues were popped and requests were lost or repeated.
+     - lost request
+     - The queues pop on the handshake only.
+     - top test ``test_smoke_every_port_every_slice``
+   * - 5
+     - A fill-merge walk of one element whose pop falls in the cycle the next walk starts. The merge info switched to the new entry in that cycle, so the first fill was written into the second entry's row.
+     - data corruption
+     - The merge info always shows the entry being walked.
+     - top tests ``test_bursts`` (strobes) and ``test_errors`` (reset in mid-traffic)
 
 Decisions
 =========
