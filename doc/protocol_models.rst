@@ -29,18 +29,20 @@ runs past five minutes. Generated files go to ``model/build`` (set ``BUILD`` to 
        2 tracking entries, a core port with 2 requests and an I/O port with 3
      - 2,449,200
      - 8,096,423
-     - RUNTIME_MSGS
+     - 42 to 45 s
    * - ``kn_tagpipe``
      - 2 lines in one set of one way plus a read-only line in a second set, 4 requests,
        1 MSHR with 2 list entries, 1 write-back entry, 1 tracking entry, a 3-entry replay
        queue, a 2-entry response FIFO, one bank
      - 2,117,720
      - 12,379,386
-     - RUNTIME_PIPE
+     - 82 to 94 s
 
-RUNTIME_NOTE We also ran the message model once with three core requests instead of two.
-It explored 24,905,234 states in 413 s and found no error. That run is too long for
-``make model`` and is not part of it.
+The times come from runs on the 8-core build machine while other jobs shared it (load
+average 16 to 21), and they grow with the load. A full ``make model`` took 2 minutes 35
+seconds, compilation included. We also ran the message model once with three core
+requests instead of two. It explored 24,905,234 states in 413 s and found no error. That
+run is too long for ``make model`` and is not part of it.
 
 Message model
 -------------
