@@ -112,7 +112,7 @@ A queue entry is ready only when its event has happened and no older entry for i
 
 The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, a write to a line whose no-allocate MSHR has no reserved memory write, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a victim way whose row is locked by a read-modify-write, and a line with a tracked memory write that it must wait for. RMW-locked ways stay victim candidates, and the miss replays only when the choice lands on a locked one. A set whose candidates are all pending is no replay cause, because that miss is served without allocation.
 
-A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. A miss waiting for a free MSHR is woken when a fill is accepted from memory, not when the entry retires, so it arrives in T4 just as the entry frees.
+A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. A miss waiting for a free MSHR is woken when a fill is accepted from memory, not when the entry retires, so it arrives in T4 just as the entry frees. Every wake condition is a level that the queue checks each cycle (a fill accepted, or already accepted, for an entry that has not retired), because an operation that enters the queue one cycle after a one-cycle event would wait forever. When the operation in T4 replays and so overturns the tag state that the operation in T3 decided on, the T3 operation replays too if it is in the same set, with an age compare so that the two cannot replay each other forever.
 
 The invalidation that an MSHR sends after a fill error carries the MSHR index. It is exempt from rules 1 to 3 and from the pending check on its own line, because the operations replayed on that line are waiting for the very MSHR that waits for it.
 

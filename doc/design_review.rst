@@ -20,7 +20,7 @@ First review
      - Two misses to the same line arrive one cycle apart. The younger one looks up the MSHR table in T2 before the older one has allocated in T4, so both allocate and the line ends up in two ways. Write-back, RMW-lock and replay-queue lookups have the same gap.
      - data corruption
      - T3 corrects every T2 lookup by comparing line and set with the operations in T4 and T5.
-     - tag-pipe unit test ``pairs_same_line_and_set`` (every same-line and same-set pair at distances 1 to 5), passes; the pipeline Murphi model (*Knighton-LLC protocol models*)
+     - tag-pipe unit test ``pairs_same_line_and_set`` (every same-line and same-set pair at distances 1 to 5), passes; the pipeline Murphi model (*Protocol models*)
    * - 2
      - A secondary decided in T3 while its MSHR's fill merge is ending is appended in T4 after the walk has passed. It is never answered, its ROB slot never fills and its ARID hangs.
      - hang
@@ -85,7 +85,7 @@ First review
      - Occupancy read, quota compare, victim choice and counter update in one T3 cycle take about 2.8 ns against 2.35 ns.
      - timing failure
      - The quota compare moves to T2 on registered counters, counting same-partition allocations in T3 and T4 as made, and the update is done in T4.
-     - ``make synth`` timing report of the tag pipe (see *Knighton-LLC synthesis and layout*) and top test ``test_quota_back_to_back``, which passes
+     - ``make synth`` timing report of the tag pipe (see *Synthesis and layout*) and top test ``test_quota_back_to_back``, which passes
    * - 15
      - Port p is answered by slice A (fills) and slice B (hits) at once. B runs out of credits to p while its bank keeps producing lines with nowhere to go.
      - lost data or forbidden stall
@@ -181,6 +181,16 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - data corruption
      - The merge info always shows the entry being walked.
      - top tests ``test_bursts`` (strobes) and ``test_errors`` (reset in mid-traffic)
+   * - 6
+     - A write in T4 replays on a full response FIFO after the operation in T3, to another line of the same set, has already decided on the tag state that the write would have left. That operation evicts a line the way never held and writes stale data to memory.
+     - data corruption
+     - When T4 overturns its commit, the operation in T3 in the same set replays too, with an age compare so that the two cannot replay each other forever. The specification states the rule; the RTL has not yet been checked against this case.
+     - pipeline Murphi model (``make model``); a directed tag-pipe test is not written yet
+   * - 7
+     - A miss waiting for an MSHR replays in the cycle after the fill that should wake it, and no later event comes, so it waits forever.
+     - hang
+     - Every replay-queue wake condition is a level checked each cycle, not an event. The RTL has not yet been checked against this case.
+     - pipeline Murphi model (``make model``); a directed tag-pipe test is not written yet
 
 Decisions
 =========
