@@ -18,29 +18,51 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built, unit-tested; top-level tests being brought up |
-| INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built in kn_dist |
-| 5-stage tag pipeline, replay queue with age order, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built, unit-tested |
-| 64 partitions: way masks, capacity and stash quotas, occupancy and hit/miss counters, token-bucket regulators | built, unit-tested |
-| I/O stashing, far atomics (10 ops, 32 and 64 bits), 64 exclusive monitors per slice | built, unit-tested |
-| SECDED on tags and data granules, error injection, error log, scrubber | built, unit-tested |
-| clean and invalidate by range, partition or all, way power-down | built, unit-tested |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; top-level tests pass at the layout size (2 ports, 2 slices) |
+| INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
+| 5-stage tag pipeline, replay queue with age order, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
+| 64 partitions with way masks, capacity and stash quotas, occupancy and hit/miss counters, token-bucket regulators | built and tested |
+| I/O stashing, far atomics (10 operations on 32 and 64 bits), 64 exclusive monitors per slice | built and tested; one stash quota case fails (known issues) |
+| SECDED on tags and data granules, error injection, error log, scrubber | built and tested; one healing case fails (known issues) |
+| clean and invalidate by range, partition or all, way power-down | built and tested |
+
+The test command is `make ci`, which `.ci/run` calls after installing what it needs (section "Running the checks"). All Python packages the requirements name were served by PyPI at the versions they give.
 
 ## Measured results
 
+The figures come from the layout build (2 request ports, 2 slices of 256 sets), with the memory models at 80 cycles for reads and writes and no bandwidth limit.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| read-hit throughput, one slice | >= 0.95 lines/cycle | not measured at the top yet | `make test-top` (test_perf) |
-| 2:1 read:write hit mix | >= 0.85 lines/cycle | not measured at the top yet | `make test-top` (test_perf) |
-| streaming misses, clean victims | >= 0.70 lines/cycle | not measured at the top yet | `make test-top` (test_perf) |
-| streaming misses, dirty victims | >= 0.50 lines/cycle | not measured at the top yet | `make test-top` (test_perf) |
-| unloaded read-hit latency | <= 14 cycles | not measured at the top yet | `make test-top` (test_perf) |
+| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-top` (test_read_hits) |
+| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.892 | `make test-top` (test_hit_mix_strobed) |
+| one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test-top` (test_full_line_write_stream) |
+| streaming misses, clean victims | >= 0.70 lines/cycle | 0.698 (missed) | `make test-top` (test_miss_stream_clean) |
+| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.692 (missed) | `make test-top` (test_miss_stream_clean_with_hits) |
+| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.689 | `make test-top` (test_miss_stream_dirty) |
+| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 13 | `make test-top` (test_hit_latency) |
+| partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test-top` (test_partition_isolation) |
+| MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` (dv/unit/mshr_mem test_reuse_period) |
 
 ## Known issues
 
-Each line is a test that fails, a target not met or a feature not yet built, with its reason.
+Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
-- The top-level tests (`make test-top`) do not all pass yet, so CI runs lint, the unit tests, elab and the mutants of the units whose tests pass, and the top-level tests run outside CI.
+- Clean-victim miss streaming reaches 0.698 and 0.692 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
+- `test_stash_allocation_and_quota` fails: a full-line stash over its partition's stash quota allocates instead of being written to memory.
+- `test_partial_write_uncorrectable` fails in its final memory compare: after a whole-granule write heals an uncorrectable granule, a clean still writes the line back with that granule's strobes cleared.
+- `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
+- Two counterexamples of the pipeline Murphi model (*Protocol models*, numbers 3 and 4) are written into the specification, but the RTL has not yet been checked against them and their directed tests are not written.
+- kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
+- The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
+- Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface*.
+- Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
+- Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
+- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
+- Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
+- The full-size top-level tests (`make test-full`) are not part of CI, because their model takes a build of its own.
+- The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
+- Synthesis, timing and layout results are in *Synthesis and layout* (doc/physical.rst); the units that miss 2.35 ns are listed there.
 
 ## Layout
 
