@@ -184,13 +184,13 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
    * - 6
      - A write in T4 replays on a full response FIFO after the operation in T3, to another line of the same set, has already decided on the tag state that the write would have left. That operation evicts a line the way never held and writes stale data to memory.
      - data corruption
-     - When T4 overturns its commit, the operation in T3 in the same set replays too, with an age compare so that the two cannot replay each other forever. The specification states the rule; the RTL has not yet been checked against this case.
-     - pipeline Murphi model (``make model``); a directed tag-pipe test is not written yet
+     - When T4 overturns its commit, the operation in T3 in the same set replays too, with an age compare so that the two cannot replay each other forever. In the RTL a decision is final once it is registered into T4 and the response FIFO entry it counted on is kept for it, so the overturn cannot arise.
+     - pipeline Murphi model (``make model``) and tag-pipe unit test ``t4_replay_overturns_t3``, which passes
    * - 7
      - A miss waiting for an MSHR replays in the cycle after the fill that should wake it, and no later event comes, so it waits forever.
      - hang
-     - Every replay-queue wake condition is a level checked each cycle, not an event. The RTL has not yet been checked against this case.
-     - pipeline Murphi model (``make model``); a directed tag-pipe test is not written yet
+     - Every replay-queue wake condition is a level checked each cycle, not an event. The RTL keeps a short history of fills and retirements for each waiting entry, and the retirement that follows every fill wakes the miss.
+     - pipeline Murphi model (``make model``) and tag-pipe unit test ``mshr_wake_after_fill`` (the miss swept across every offset from the fill), which passes
 
 Decisions
 =========

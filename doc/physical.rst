@@ -224,7 +224,11 @@ packed removes the need for the override.
      - ``make pnr UNIT=kn_maint``
 
 The ``kn_maint`` run took 62 minutes on a heavily shared machine with a peak of
-3.7 GB.
+3.7 GB. A ``make pnr UNIT=kn_csr`` run (9,458 standard cells and two
+fakeregfile macros placed, 42% utilization) reached detailed routing with a
+setup slack of 459 ps at WC and a hold slack of 7 ps after global routing, as
+the flow's global-route report gives them, and was stopped there, so it is not
+signed off.
 
 Worst paths
 ~~~~~~~~~~~
@@ -435,8 +439,8 @@ Not run yet
 ``make synth`` of the full-size ``kn_top`` was started but had not finished
 when these results were written, so the full-size figures and the timing of
 the paths that cross units are missing. The units were not synthesized at the
-full size either. ``make pnr`` has been run for ``kn_maint`` only, and no unit
-with macros has been laid out yet. The gate-level check runs on the
+full size either. ``make pnr`` has been signed off for ``kn_maint`` only, and
+the ``kn_csr`` run, the only one with macros, was stopped in detailed routing. The gate-level check runs on the
 ``kn_csr`` netlist, not on ``kn_top``.
 
 Full-size synthesis keeps the hierarchy so that shared units are synthesized

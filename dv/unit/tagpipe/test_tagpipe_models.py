@@ -1,0 +1,25 @@
+"""Tag-pipeline tests from the pipeline-model counterexamples."""
+
+import pytest
+
+import kn_sim
+
+SOURCES = (kn_sim.COMMON + kn_sim.read_filelist("rtl/tagpipe.f") + kn_sim.read_filelist("rtl/tagpipe_checkers.f")
+           + ["dv/unit/tagpipe/kn_tagpipe_tb.sv"])
+NUM_SETS = 16
+
+
+@pytest.mark.parametrize("testcase", [
+    "t4_replay_overturns_t3",
+    "mshr_wake_after_fill",
+])
+def test_tagpipe_models(testcase):
+    kn_sim.run(
+        "kn_tagpipe_tb",
+        SOURCES,
+        "cocotb_tagpipe_models",
+        name=f"tagpipe_{NUM_SETS}",
+        parameters={"NUM_SETS": NUM_SETS},
+        testcase=testcase,
+        extra_env={"KN_NUM_SETS": str(NUM_SETS)},
+    )
