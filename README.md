@@ -53,6 +53,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - `test_partial_write_uncorrectable` fails in its final memory compare: after a whole-granule write heals an uncorrectable granule, a clean still writes the line back with that granule's strobes cleared.
 - `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
 - kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
+- A replay-queue entry waiting for an MSHR is woken by fill and retirement events remembered for three cycles, not by a level as *Protocol models* asks; the directed test passes because a retirement follows every fill, but the wake is not a level.
 - The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
 - Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface*.
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
