@@ -222,13 +222,17 @@ packed removes the need for the override.
      - 7.8 / 12.1
      - 0, 0
      - ``make pnr UNIT=kn_maint``
+   * - ``kn_csr``
+     - 10,666 and 2 macros
+     - 45%
+     - 481 / 735
+     - 31.9 / 8.4
+     - 0, 0
+     - ``make pnr UNIT=kn_csr``
 
 The ``kn_maint`` run took 62 minutes on a heavily shared machine with a peak of
-3.7 GB. A ``make pnr UNIT=kn_csr`` run (9,458 standard cells and two
-fakeregfile macros placed, 42% utilization) reached detailed routing with a
-setup slack of 459 ps at WC and a hold slack of 7 ps after global routing, as
-the flow's global-route report gives them, and was stopped there, so it is not
-signed off.
+3.7 GB, and the ``kn_csr`` run, with its two fakeregfile macros placed, took 43
+minutes with a peak of 5.4 GB.
 
 Worst paths
 ~~~~~~~~~~~
@@ -436,11 +440,11 @@ largest contributors are flop tables that could be RAMs or could be shared:
 Not run yet
 ~~~~~~~~~~~
 
-``make synth`` of the full-size ``kn_top`` was started but had not finished
-when these results were written, so the full-size figures and the timing of
+``make synth`` of the full-size ``kn_top`` was started but was stopped after
+85 minutes, still in the coarse synthesis passes, so the full-size figures and the timing of
 the paths that cross units are missing. The units were not synthesized at the
-full size either. ``make pnr`` has been signed off for ``kn_maint`` only, and
-the ``kn_csr`` run, the only one with macros, was stopped in detailed routing. The gate-level check runs on the
+full size either. ``make pnr`` has been signed off for ``kn_maint`` and
+``kn_csr``, the two units under the layout limit. The gate-level check runs on the
 ``kn_csr`` netlist, not on ``kn_top``.
 
 Full-size synthesis keeps the hierarchy so that shared units are synthesized
