@@ -214,7 +214,16 @@ async def stash_allocation_and_quota(dut):
     writes = memory.writes
     await io_port.write_line(lines[2], random_line(rng), user=stash)
     await tb.drain()
+    # A write-around is answered before its memory write is sent, so the drain
+    # can return before that write has its B
+    for _ in range(64):
+        if memory.writes != writes:
+            break
+        await tb.cycles(16)
     assert memory.writes == writes + 1, "a stash over its quota is written around"
+    state = await regs.monitor(0, part)
+    assert state["occupancy"] == 2 and state["stash_occupancy"] == 1, \
+        "a stash over its quota allocates nothing"
     await tb.finish()
 
 

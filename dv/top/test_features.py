@@ -35,7 +35,6 @@ def test_atomics_and_exclusives_racing_range_flush():
     run_top("cocotb_features", "atomics_and_exclusives_racing_range_flush", "layout")
 
 
-@known_issue("a full-line stash over the stash quota allocates instead of writing to memory")
 def test_stash_allocation_and_quota():
     run_top("cocotb_features", "stash_allocation_and_quota", "layout")
 
