@@ -22,7 +22,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with age order, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | 64 partitions with way masks, capacity and stash quotas, occupancy and hit/miss counters, token-bucket regulators | built and tested |
-| I/O stashing, far atomics (10 operations on 32 and 64 bits), 64 exclusive monitors per slice | built and tested; one stash quota case fails (known issues) |
+| I/O stashing, far atomics (10 operations on 32 and 64 bits), 64 exclusive monitors per slice | built and tested |
 | SECDED on tags and data granules, error injection, error log, scrubber | built and tested; one healing case fails (known issues) |
 | clean and invalidate by range, partition or all, way power-down | built and tested |
 
@@ -49,7 +49,6 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
 - Clean-victim miss streaming reaches 0.698 and 0.692 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
-- `test_stash_allocation_and_quota` fails: a full-line stash over its partition's stash quota allocates instead of being written to memory.
 - `test_partial_write_uncorrectable` fails in its final memory compare: after a whole-granule write heals an uncorrectable granule, a clean still writes the line back with that granule's strobes cleared.
 - `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
 - kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
