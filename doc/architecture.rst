@@ -55,7 +55,7 @@ Both networks are crossbars with credit flow control and one register stage each
 
 The request network carries headers on one lane and write data on another. The header buffers at a slice are its ingress queues, a read FIFO and a write FIFO for each source port. The data of a write, atomic or stash (512 bits and 64 strobes) goes into a two-line data buffer for that port at the slice. When ingress picks the request, its line is copied into the slice's 32-line write-data buffer (WDB) and the data credit goes back. Two lines per port are less than a credit round trip, so one port can only write one slice at half a line per cycle, but several ports together still give the slice one write per cycle. Because only the pick writes it, the WDB has a single writer and can be a RAM.
 
-The response network has a data lane, which carries read lines with their ROB slot and RRESP, and an acknowledge lane, which carries write acknowledgements with their tracker index, BRESP and the 64-bit atomic result. A front end reserved the ROB slot or tracker entry before sending the request, so it can always drain its response buffers, and R or B backpressure never reaches a slice. A slice may still have to wait while other slices are answering the same port, so each slice has a response FIFO of eight lines and eight acknowledgements, bypassed when empty. An entry is held from the T3 decision until its response leaves, five to six cycles later, so four entries would carry only about 0.8 lines per cycle.
+The response network has a data lane, which carries read lines with their ROB slot and RRESP, and an acknowledge lane, which carries write acknowledgements with their tracker index, BRESP and the 64-bit atomic result. A front end reserved the ROB slot or tracker entry before sending the request, so it can always drain its response buffers, and R or B backpressure never reaches a slice. A slice may still have to wait while other slices are answering the same port, so each slice has a response FIFO of four lines and four acknowledgements, bypassed when empty. An entry is held from the T3 decision until its response leaves, five to six cycles later, so four entries carry only about 0.8 lines per cycle of read hits, which is listed as a known deviation from the hit target.
 
 The response FIFO is reserved in T4, but only by operations that are answered without waiting for a fill (hits, acknowledgements of writes, and answers of no-allocate misses served from the array). The fill merge takes an entry at the moment it produces each response, and it waits when the FIFO is full. While it waits, T4 reserves nothing, so hits replay and the merge gets the next free entry. Reserving for fills in T4 would tie up the entries for a whole memory round trip.
 
@@ -315,3 +315,7 @@ The RTL does not yet keep the specification rules below in the cases given. The 
      - A write merged into a fill that fails is not performed and clears no monitor (*Knighton-LLC interface*, Exclusive accesses).
    * - An exclusive read miss sets its monitor in T4, before the fill returns, and the monitor stays set when the fill fails.
      - An exclusive read whose fill fails sets no monitor (*Knighton-LLC interface*, Exclusive accesses).
+   * - Read hits to one slice reach about 0.8 lines per cycle, because each of the four response FIFO entries is held for five to six cycles.
+     - One slice returns at least 0.95 lines per cycle of random read hits (Budgets).
+   * - Clean-victim miss streaming reaches 0.698 lines per cycle, because the tag pipe does not re-check the MSHR free count in T4 and a miss woken by a fill can replay once more.
+     - Streaming misses with clean victims sustain at least 0.70 lines per cycle per slice (Budgets).

@@ -135,7 +135,7 @@ The second review walked the amended plan again. The plan held all six faults be
      - A partial write hit is acknowledged OKAY in T4, and its read-modify-write then finds an uncorrectable granule under its bytes. The port sees OKAY for a write stored with a failing granule.
      - protocol violation
      - A partial write hit is acknowledged after the ECC check of its RMW, with the resulting response, from an entry reserved in T4. Full-line write hits and write-arounds are still acknowledged in T4.
-     - top ECC test ``test_partial_write_uncorrectable``, fails in its final memory compare (a healed granule is written back with its strobes cleared) and is listed as a known issue
+     - top ECC test ``test_partial_write_uncorrectable``, passes
    * - 6
      - The slices' partition table copies are RAMs without reset. After reset they hold undefined masks, quotas and regulator settings until software writes every entry, so early traffic allocates in arbitrary ways and can be throttled at random.
      - data corruption, hang
@@ -164,8 +164,8 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
    * - 2
      - Random read hits to one slice, one offered per cycle. A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so four entries carry at most about 0.8 lines per cycle against the 0.95 target.
      - target miss
-     - The response FIFO holds eight lines and eight acknowledgements.
-     - performance test ``test_read_hits``
+     - Not fixed yet. Eight lines and eight acknowledgements gave 1.000 lines per cycle, but then a stream of partial writes overflowed a bank queue, so the bank queue throttle must be reworked first.
+     - performance test ``test_read_hits``, listed as a known issue at 0.799 lines per cycle
    * - 3
      - Four MSHRs whose fills fail while ingress takes three cycles to accept each fill-error invalidation. The invalidations were offered lowest index first, so entry 3 waited forever while entries 0 to 2 failed again and again.
      - hang
@@ -181,6 +181,11 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - data corruption
      - The merge info always shows the entry being walked.
      - top tests ``test_bursts`` (strobes) and ``test_errors`` (reset in mid-traffic)
+   * - 8
+     - The register block holds an ECC injection request until the slice reports it applied, one cycle after the flip. The data unit re-armed on the held request, so one request flipped bits in every data write until the register block dropped it, and a second injection landed on the wrong line.
+     - test escape
+     - Applying a flip clears the armed flag, and the same request cannot arm it again until it is dropped.
+     - data unit test ``test_inject_held_once`` and top test ``test_partial_write_uncorrectable``, both pass
    * - 6
      - A write in T4 replays on a full response FIFO after the operation in T3, to another line of the same set, has already decided on the tag state that the write would have left. That operation evicts a line the way never held and writes stale data to memory.
      - data corruption

@@ -393,9 +393,12 @@ class LlcModel:
                    if mask & granule_mask(g) and mask & granule_mask(g) != granule_mask(g)]
         if partial:
             return [(Resp.SLVERR, True)]
-        if line in self.read_errors and self._fetches(txn, mask):
+        if line in self.read_errors:
+            # Any write that meets a pending miss of the line joins it and gets
+            # the fill's response, whatever it would do on its own
             options = [(self.read_errors[line], False)]
-            if self.could_be_cached(line, self.now) or self._may_write_around(txn):
+            if (not self._fetches(txn, mask) or self.could_be_cached(line, self.now)
+                    or self._may_write_around(txn)):
                 options.append((Resp.OKAY, True))
             return options
         return [(Resp.OKAY, True)]

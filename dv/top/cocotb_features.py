@@ -467,6 +467,13 @@ async def partial_write_uncorrectable(dut):
     read = await port.read(single)
     assert read.resp == [Resp.OKAY]
     assert await regs.read("ERR_CNT_DATA_CORR") == 1
+    # That read queued an ECC correction, which is a data write of slice 1 as
+    # well. We let it finish before arming the next flip, so that the flip goes
+    # into the write of the second line, and a second read shows it was done.
+    await tb.cycles(200)
+    read = await port.read(single)
+    assert read.resp == [Resp.OKAY]
+    assert await regs.read("ERR_CNT_DATA_CORR") == 1, "the correction was not done"
     await arm_ecc(tb, 1, granule=2, double=True)
     await port.write_line(double, random_line(rng))
     tb.model.inject_ecc(double, 2, bits=2)

@@ -67,8 +67,6 @@ def test_partition_isolation():
     run_top("cocotb_features", "partition_isolation", "layout")
 
 
-@known_issue("after a whole-granule write heals an uncorrectable granule, the clean still writes "
-             "the line back with that granule's strobes cleared")
 def test_partial_write_uncorrectable():
     run_top("cocotb_features", "partial_write_uncorrectable", "layout")
 

@@ -476,6 +476,8 @@ module kn_data
   logic inject_rmw;
   logic inject_full;
   logic inject_fill;
+  logic inject_apply;
+  logic inject_taken_q;
   logic inject_done_q;
 
   kn_data_row_enc u_rmw_enc (
@@ -506,20 +508,26 @@ module kn_data
     end
   end
 
-  assign inject_rmw  = inject_armed_q && wr_valid_q;
-  assign inject_full = inject_armed_q && !wr_valid_q && full_valid_q;
-  assign inject_fill = inject_armed_q && !wr_valid_q && !full_valid_q && fill_write;
+  assign inject_rmw   = inject_armed_q && wr_valid_q;
+  assign inject_full  = inject_armed_q && !wr_valid_q && full_valid_q;
+  assign inject_fill  = inject_armed_q && !wr_valid_q && !full_valid_q && fill_write;
 
+  assign inject_apply = inject_rmw || inject_full || inject_fill;
+
+  // The CSR holds its request until it has seen the done pulse, so a flip
+  // already applied must not arm again from that same request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_armed_q <= 1'b0;
+      inject_taken_q <= 1'b0;
       inject_done_q  <= 1'b0;
     end else begin
-      inject_done_q <= inject_rmw || inject_full || inject_fill;
-      if (csr_inject_i && !csr_inject_cfg_i.tag) begin
-        inject_armed_q <= 1'b1;
-      end else if (inject_rmw || inject_full || inject_fill) begin
+      inject_done_q  <= inject_apply;
+      inject_taken_q <= csr_inject_i && (inject_taken_q || inject_apply);
+      if (inject_apply) begin
         inject_armed_q <= 1'b0;
+      end else if (csr_inject_i && !csr_inject_cfg_i.tag && !inject_taken_q) begin
+        inject_armed_q <= 1'b1;
       end
     end
   end

@@ -16,7 +16,7 @@ from unit.ingress.kn_fields import DOP_ECC_FIX, DOP_SCRUB
 import data_model as dm
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
-RSP_DEPTH = 8
+RSP_DEPTH = 4
 CREDITS = 4
 STARVE = 16
 FULL = (1 << 64) - 1
@@ -287,6 +287,22 @@ class DataTb:
         dut.csr_inject_i.value = 0
         self.model.inject = [bit0] + ([bit1] if bit1 is not None else [])
 
+    async def inject_held(self, bit0, bit1=None):
+        """Request a flip as the CSR does: held until the done pulse is seen."""
+        await self.inject(bit0, bit1)
+        self.dut.csr_inject_i.value = 1
+        cocotb.start_soon(self._inject_release())
+
+    async def _inject_release(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.data_csr_inject_done_o.value):
+                break
+        await RisingEdge(dut.clk_i)
+        dut.csr_inject_i.value = 0
+
     # -- helpers of the tests ---------------------------------------------
 
     def write_full(self, set_, way, data):
@@ -546,6 +562,82 @@ async def test_ecc(dut):
     ack = tb.find_ack(4, 1)
     assert err and ack["resp"] == SLVERR and ack["amo_data"] == 0
 
+
+
+@cocotb.test()
+async def test_heal_then_clean(dut):
+    """A partial write covering a double-error granule heals it, so a later
+    clean or victim read of the line carries every strobe, also when it
+    follows the healing write at once."""
+    tb = DataTb(dut, 17)
+    await tb.start()
+    for case, (s, w, g) in enumerate([(5, 2, 2), (10, 7, 0), (3, 12, 7)]):
+        await tb.inject(g * 64 + 5, g * 64 + 40)
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+        await tb.drain()
+        tb.read(s, w, tag=3 * case)
+        await tb.drain()
+        assert tb.find_rsp(1, 3 * case)["resp"] == SLVERR
+        # partial write into the granule keeps it failing
+        pdata = tb.rng.getrandbits(512)
+        pstrb = 0x0F << (8 * g)
+        assert tb.model.partial(s, w, pdata, pstrb)
+        tb.op(DOP_RMW, s, w, port=2, tag=2 * case, wdb_idx=tb.put_wdb(pdata, pstrb), ack_late=1)
+        await tb.drain()
+        assert tb.find_ack(2, 2 * case)["resp"] == SLVERR
+        # covering write, then a clean right behind it
+        hdata = tb.rng.getrandbits(512)
+        hstrb = 0xFF << (8 * g)
+        assert not tb.model.partial(s, w, hdata, hstrb)
+        tb.op(DOP_RMW, s, w, port=2, tag=2 * case + 1, wdb_idx=tb.put_wdb(hdata, hstrb), ack_late=1)
+        tb.op(DOP_CLEAN, s, w, wb_idx=2 * case, victim=1)
+        await tb.drain()
+        assert tb.find_ack(2, 2 * case + 1)["resp"] == OKAY
+        edata, estrb = tb.model.victim(s, w)
+        assert estrb == FULL
+        wb = tb.wb[-1][1]
+        assert wb["wb_idx"] == 2 * case and wb["strb"] == estrb and wb["data"] == edata, "clean after heal"
+        # a read and a victim read later on
+        tb.read(s, w, tag=3 * case + 1)
+        await tb.drain()
+        rsp = tb.find_rsp(1, 3 * case + 1)
+        assert rsp["resp"] == OKAY and rsp["data"] == tb.model.read(s, w)[0]
+        tb.op(DOP_VICTIM, s, w, wb_idx=2 * case + 1)
+        await tb.drain()
+        wb = tb.wb[-1][1]
+        assert wb["wb_idx"] == 2 * case + 1 and wb["strb"] == estrb and wb["data"] == edata, "victim after heal"
+
+
+@cocotb.test()
+async def test_inject_held_once(dut):
+    """A flip requested by a held CSR request goes into exactly one row
+    write, even when more writes follow before the request drops."""
+    tb = DataTb(dut, 19)
+    await tb.start()
+    for case, (g, bits) in enumerate([(2, (2 * 64 + 7, 2 * 64 + 30)), (5, (5 * 64 + 11,))]):
+        first, second, third = (4 * case + 1, 3), (4 * case + 2, 4), (4 * case + 3, 5)
+        tb.write_full(*third, tb.rng.getrandbits(512))
+        await tb.drain()
+        await tb.inject_held(*bits)
+        tb.write_full(*first, tb.rng.getrandbits(512))
+        tb.write_full(*second, tb.rng.getrandbits(512))
+        pdata, pstrb = tb.rng.getrandbits(512), 0xFF << 8
+        tb.model.partial(*third, pdata, pstrb)
+        tb.op(DOP_RMW, *third, port=2, tag=case, wdb_idx=tb.put_wdb(pdata, pstrb), ack_late=1)
+        await tb.drain()
+        assert int(dut.csr_inject_i.value) == 0
+        assert tb.inject_done == case + 1, f"{tb.inject_done} flips applied"
+        tb.errs.clear()
+        for k, (s, w) in enumerate((first, second, third)):
+            tb.read(s, w, tag=3 * case + k)
+        await tb.drain()
+        for k, (s, w) in enumerate((first, second, third)):
+            data, err, single, double = tb.model.read(s, w)
+            rsp = tb.find_rsp(1, 3 * case + k)
+            assert rsp["resp"] == (SLVERR if err else OKAY) and rsp["data"] == data, f"row {s}/{w}"
+            assert tb.model.failing_granules(s, w) == (([], []) if k else
+                                                       (([g], []) if len(bits) == 1 else ([], [g])))
+        assert len(tb.errs) == 1 and tb.errs[0][1]["set"] == first[0], f"events {tb.errs}"
 
 def estrb_mask(strb):
     return sum(0xFF << (8 * b) for b in range(64) if (strb >> b) & 1)

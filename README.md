@@ -23,7 +23,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 | 5-stage tag pipeline, replay queue with age order, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | 64 partitions with way masks, capacity and stash quotas, occupancy and hit/miss counters, token-bucket regulators | built and tested |
 | I/O stashing, far atomics (10 operations on 32 and 64 bits), 64 exclusive monitors per slice | built and tested |
-| SECDED on tags and data granules, error injection, error log, scrubber | built and tested; one healing case fails (known issues) |
+| SECDED on tags and data granules, error injection, error log, scrubber | built and tested |
 | clean and invalidate by range, partition or all, way power-down | built and tested |
 
 The test command is `make ci`, which `.ci/run` calls after installing what it needs (section "Running the checks"). All Python packages the requirements name were served by PyPI at the versions they give.
@@ -34,7 +34,7 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-top` (test_read_hits) |
+| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 0.799 (missed) | `make test-top` (test_read_hits) |
 | 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.892 | `make test-top` (test_hit_mix_strobed) |
 | one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test-top` (test_full_line_write_stream) |
 | streaming misses, clean victims | >= 0.70 lines/cycle | 0.698 (missed) | `make test-top` (test_miss_stream_clean) |
@@ -48,8 +48,9 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
+- Read hits reach 0.799 lines per cycle against 0.95 (`test_read_hits`, kept as an expected failure). A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so the four entries of each slice carry about 0.8 lines per cycle. With eight entries the test measured 1.000, but two data-unit tests then failed (a bank queue overflow under a stream of partial writes, and a merge-wait case that no longer fills the FIFO), so the FIFO stays at four until the bank queue throttle is reworked.
 - Clean-victim miss streaming reaches 0.698 and 0.692 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
-- `test_partial_write_uncorrectable` fails in its final memory compare: after a whole-granule write heals an uncorrectable granule, a clean still writes the line back with that granule's strobes cleared.
+- The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. A new ECC_INJECT write in the one or two cycles between a flip and the register block clearing ARM is lost.
 - `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
 - kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
 - A replay-queue entry waiting for an MSHR is woken by fill and retirement events remembered for three cycles, not by a level as *Protocol models* asks; the directed test passes because a retirement follows every fill, but the wake is not a level.
