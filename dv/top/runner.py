@@ -14,35 +14,12 @@ REQUIRED = ("rtl/top/kn_top.sv", "rtl/kn_top.f", "rtl/kn_checkers.f")
 CONFIGS = {"full": FULL, "layout": LAYOUT, "small": SMALL}
 
 
-def _filelist(name, seen):
-    """Sources of a .f list in order, following nested -f lists."""
-    files = []
-    for line in (ROOT / name).read_text().splitlines():
-        line = line.split("//")[0].strip()
-        if not line:
-            continue
-        if line.startswith("-f ") or line.startswith("-F "):
-            files += _filelist(line[3:].strip(), seen)
-            continue
-        if line.startswith(("+", "-")):
-            continue
-        path = str(ROOT / line)
-        if path not in seen:
-            seen.add(path)
-            files.append(path)
-    return files
-
-
 def sources():
     """kn_top with its checkers and the wrapper; fails, never skips, while the top is missing."""
     missing = [name for name in REQUIRED if not (ROOT / name).exists()]
     if missing:
         pytest.fail(f"kn_top cannot be built yet: {', '.join(missing)} missing", pytrace=False)
-    seen = set()
-    files = [str(ROOT / name) for name in kn_sim.COMMON]
-    seen.update(files)
-    files += _filelist("rtl/kn_top.f", seen)
-    files += _filelist("rtl/kn_checkers.f", seen)
+    files = kn_sim.COMMON + kn_sim.read_filelist("rtl/kn_top.f") + kn_sim.read_filelist("rtl/kn_checkers.f")
     files.append(str(ROOT / WRAPPER))
     return files
 
