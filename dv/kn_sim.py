@@ -60,8 +60,8 @@ def read_filelist(name):
     return files
 
 
-# Verilator's C++ compile uses every core
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 1
+# Verilator's C++ compile uses every core unless KN_BUILD_JOBS says otherwise
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("KN_BUILD_JOBS", os.cpu_count() or 1))
 
 # Shared primitives and their checkers, which every unit build reads first
 COMMON = read_filelist("rtl/common.f") + read_filelist("rtl/common_checkers.f")

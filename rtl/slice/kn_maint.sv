@@ -11,11 +11,13 @@ module kn_maint
   import kn_pkg::*;
 #(
     parameter int unsigned NUM_SETS   = KN_NUM_SETS,
-    parameter int unsigned NUM_SLICES = KN_NUM_SLICES,
-    parameter int unsigned SLICE_IDX  = 0
+    parameter int unsigned NUM_SLICES = KN_NUM_SLICES
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // Tied off by the top, so every slice is one module
+    input logic [KN_SLICE_W-1:0] slice_idx_i,
 
     // Commands from the register block
     input  logic                        csr_maint_start_i,
@@ -53,7 +55,6 @@ module kn_maint
   localparam int unsigned SliceW = $clog2(NUM_SLICES);
   localparam int unsigned LinesPerSlice = NUM_SETS * KN_WAYS;
   localparam logic [KN_LINE_W-1:0] GroupMask = KN_LINE_W'(NUM_SLICES - 1);
-  localparam logic [KN_LINE_W-1:0] SliceLine = KN_LINE_W'(SLICE_IDX);
   localparam int unsigned OutstandingW = 8;
 
   typedef enum logic [2:0] {
@@ -180,7 +181,7 @@ module kn_maint
 
   // Inside an aligned group of NUM_SLICES lines the low line bits enter the
   // hash once each, so exactly one line of the group belongs to this slice
-  assign candidate = (block_q & ~GroupMask) | (GroupMask & (SliceLine ^ KN_LINE_W'(kn_slice_hash(
+  assign candidate = (block_q & ~GroupMask) | (GroupMask & (KN_LINE_W'(slice_idx_i) ^ KN_LINE_W'(kn_slice_hash(
       block_q, SliceW
   ))));
   assign candidate_in_range = (candidate >= base_q) && ({1'b0, candidate} < end_q);

@@ -6,11 +6,13 @@ module kn_slice
     parameter int unsigned NUM_PORTS = KN_NUM_PORTS,
     parameter int unsigned NUM_CORE_PORTS = KN_NUM_CORE_PORTS,
     parameter int unsigned NUM_SLICES = KN_NUM_SLICES,
-    parameter int unsigned NUM_SETS = KN_NUM_SETS,
-    parameter int unsigned SLICE_IDX = 0
+    parameter int unsigned NUM_SETS = KN_NUM_SETS
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    // Tied off by the top, so every slice is one module
+    input logic [KN_SLICE_W-1:0] slice_idx_i,
 
     // Request network
     input  logic        [NUM_PORTS-1:0] dist_slice_rd_valid_i,
@@ -565,11 +567,11 @@ module kn_slice
 
   kn_maint #(
       .NUM_SETS  (NUM_SETS),
-      .NUM_SLICES(NUM_SLICES),
-      .SLICE_IDX (SLICE_IDX)
+      .NUM_SLICES(NUM_SLICES)
   ) u_maint (
       .clk_i                        (clk_i),
       .rst_ni                       (rst_ni),
+      .slice_idx_i                  (slice_idx_i),
       .csr_maint_start_i            (csr_slice_maint_start_i),
       .csr_maint_cmd_i              (csr_slice_maint_cmd_i),
       .maint_csr_done_o             (slice_csr_maint_done_o),

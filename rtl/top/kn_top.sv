@@ -277,11 +277,11 @@ module kn_top
         .NUM_PORTS     (NUM_PORTS),
         .NUM_CORE_PORTS(NUM_CORE_PORTS),
         .NUM_SLICES    (NUM_SLICES),
-        .NUM_SETS      (NUM_SETS),
-        .SLICE_IDX     (s)
+        .NUM_SETS      (NUM_SETS)
     ) u_slice (
         .clk_i                    (clk_i),
         .rst_ni                   (rst_sync_n),
+        .slice_idx_i              (KN_SLICE_W'(s)),
         .dist_slice_rd_valid_i    (rd_valid),
         .dist_slice_rd_hdr_i      (dist_slice_rd_hdr),
         .dist_slice_wr_valid_i    (wr_valid),

@@ -88,6 +88,7 @@ class Model:
 
     def idle(self):
         dut = self.dut
+        dut.slice_idx_i.value = SLICE_IDX
         dut.csr_maint_start_i.value = 0
         dut.csr_maint_cmd_i.value = 0
         dut.csr_slice_cfg_i.value = pack(self.cfg, SLICE_CFG)

@@ -6,7 +6,7 @@ import kn_sim
 
 SOURCES = kn_sim.COMMON + kn_sim.read_filelist("rtl/maint.f") + kn_sim.read_filelist("rtl/maint_checkers.f")
 
-# (name, NUM_SLICES, NUM_SETS, SLICE_IDX)
+# (name, NUM_SLICES, NUM_SETS, slice index)
 CONFIGS = [
     ("s4_i2", 4, 64, 2),
     ("layout_i1", 2, 256, 1),
@@ -30,7 +30,7 @@ def test_maint(config, testcase):
         SOURCES,
         "cocotb_maint",
         name=f"maint_{name}",
-        parameters={"NUM_SLICES": slices, "NUM_SETS": sets, "SLICE_IDX": slice_idx},
+        parameters={"NUM_SLICES": slices, "NUM_SETS": sets},
         testcase=testcase,
         extra_env={"KN_NUM_SLICES": str(slices), "KN_NUM_SETS": str(sets), "KN_SLICE_IDX": str(slice_idx)},
     )
