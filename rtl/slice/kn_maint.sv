@@ -92,6 +92,7 @@ module kn_maint
   logic [KN_LINE_W-1:0] last_block_q;
   logic [KN_LINE_W-1:0] base_q;
   logic [KN_LINE_W:0] end_q;
+  logic [KN_LINE_W-1:0] block_hash;
   logic [KN_LINE_W-1:0] candidate;
   logic candidate_in_range;
 
@@ -181,9 +182,8 @@ module kn_maint
 
   // Inside an aligned group of NUM_SLICES lines the low line bits enter the
   // hash once each, so exactly one line of the group belongs to this slice
-  assign candidate = (block_q & ~GroupMask) | (GroupMask & (KN_LINE_W'(slice_idx_i) ^ KN_LINE_W'(kn_slice_hash(
-      block_q, SliceW
-  ))));
+  assign block_hash = KN_LINE_W'(kn_slice_hash(block_q, SliceW));
+  assign candidate = (block_q & ~GroupMask) | (GroupMask & (KN_LINE_W'(slice_idx_i) ^ block_hash));
   assign candidate_in_range = (candidate >= base_q) && ({1'b0, candidate} < end_q);
 
   assign way_pick = ways_left_q & ~(ways_left_q - 1'b1);
