@@ -20,4 +20,5 @@ rtl/checkers/kn_ingress_data_binds.sv
 rtl/checkers/kn_maint_chk.sv
 rtl/checkers/kn_maint_binds.sv
 rtl/checkers/kn_csr_chk.sv
+rtl/checkers/kn_csr_regs_chk.sv
 rtl/checkers/kn_csr_binds.sv

@@ -49,6 +49,9 @@ rtl/slice/kn_data.sv
 rtl/slice/kn_maint.sv
 rtl/csr/kn_csr_pkg.sv
 rtl/csr/kn_csr_err_log.sv
+rtl/csr/kn_csr_apb.sv
+rtl/csr/kn_csr_regs.sv
+rtl/csr/kn_csr_part.sv
 rtl/csr/kn_csr.sv
 rtl/slice/kn_slice.sv
 rtl/top/kn_top.sv

@@ -13,10 +13,8 @@ bind kn_csr kn_csr_chk #(
     .apb_pready_o           (apb_pready_o),
     .apb_pslverr_o          (apb_pslverr_o),
     .irq_o                  (irq_o),
-    .init_done_q            (init_done_q),
-    .irq_status_q           (irq_status_q),
-    .irq_enable_q           (irq_enable_q),
-    .maint_busy_q           (maint_busy_q),
+    .init_done              (init_done),
+    .maint_busy             (maint_busy),
     .csr_slice_part_wr_o    (csr_slice_part_wr_o),
     .csr_slice_maint_start_o(csr_slice_maint_start_o),
     .csr_slice_inject_o     (csr_slice_inject_o),
@@ -24,4 +22,17 @@ bind kn_csr kn_csr_chk #(
     .slice_csr_stat_valid_i (slice_csr_stat_valid_i),
     .slice_csr_err_valid_i  (slice_csr_err_valid_i),
     .csr_slice_err_ready_o  (csr_slice_err_ready_o)
+);
+
+bind kn_csr_regs kn_csr_regs_chk #(
+    .NUM_SLICES(NUM_SLICES)
+) u_kn_csr_regs_chk (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .irq_o                 (irq_o),
+    .irq_status_q          (irq_status_q),
+    .irq_enable_q          (irq_enable_q),
+    .inject_withdraw_i     (inject_withdraw_i),
+    .csr_slice_inject_o    (csr_slice_inject_o),
+    .csr_slice_inject_cfg_o(csr_slice_inject_cfg_o)
 );

@@ -16,10 +16,8 @@ module kn_csr_chk
     input logic        apb_pready_o,
     input logic        apb_pslverr_o,
     input logic        irq_o,
-    input logic        init_done_q,
-    input logic [ 5:0] irq_status_q,
-    input logic [ 5:0] irq_enable_q,
-    input logic        maint_busy_q,
+    input logic        init_done,
+    input logic        maint_busy,
 
     input logic                  csr_slice_part_wr_o,
     input logic                  csr_slice_maint_start_o,
@@ -103,7 +101,7 @@ module kn_csr_chk
   else $error("PSLVERR without PREADY");
 
   a_held_until_init :
-  assert property (@(posedge clk_i) disable iff (check_off) apb_pready_o |-> init_done_q)
+  assert property (@(posedge clk_i) disable iff (check_off) apb_pready_o |-> init_done)
   else $error("access completed before initialization");
 
   a_broadcast_with_pready :
@@ -127,8 +125,7 @@ module kn_csr_chk
   else $error("maintenance start longer than one cycle");
 
   a_start_sets_busy :
-  assert property (@(posedge clk_i) disable iff (check_off) csr_slice_maint_start_o |->
-      maint_busy_q)
+  assert property (@(posedge clk_i) disable iff (check_off) csr_slice_maint_start_o |-> maint_busy)
   else $error("maintenance start without busy");
 
   a_inject_onehot :
@@ -141,12 +138,5 @@ module kn_csr_chk
       csr_slice_err_ready_o
   ) && ((csr_slice_err_ready_o & ~slice_csr_err_valid_i) == '0))
   else $error("error grant not one-hot or to an idle slice");
-
-  // Interrupt output from the registers of the previous cycle
-  a_irq_registered :
-  assert property (@(posedge clk_i) disable iff (check_off) ##1 irq_o == $past(
-      |(irq_status_q & irq_enable_q)
-  ))
-  else $error("irq_o does not follow IRQ_STATUS and IRQ_ENABLE");
 
 endmodule

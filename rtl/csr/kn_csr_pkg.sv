@@ -82,4 +82,55 @@ package kn_csr_pkg;
     logic [KN_LINE_W-1:0]    line;
   } kn_err_rec_t;
 
+  // Registers of the plain decode, one value per register or register group
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_VERSION,
+    REG_CONFIG,
+    REG_STATUS,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_ERR_CNT,
+    REG_LOG_STATUS,
+    REG_LOG_INFO,
+    REG_LOG_ADDR_LO,
+    REG_LOG_ADDR_HI,
+    REG_ERR_CTRL,
+    REG_ECC_INJECT,
+    REG_MAINT_CMD,
+    REG_MAINT_BASE_LO,
+    REG_MAINT_BASE_HI,
+    REG_MAINT_SIZE,
+    REG_SCRUB_CTRL,
+    REG_INTERNAL_SHARE,
+    REG_WAY_POWER,
+    REG_MON_SELECT,
+    REG_MON_STAT,
+    REG_MON_BYTES_HI,
+    REG_PART
+  } kn_csr_reg_e;
+
+  // Accepted writes of the plain registers
+  typedef struct packed {
+    logic irq_status;
+    logic irq_enable;
+    logic log_status;
+    logic err_ctrl;
+    logic inject;
+    logic maint_cmd;
+    logic maint_start;
+    logic base_lo;
+    logic base_hi;
+    logic size;
+    logic scrub;
+    logic share;
+    logic way_power;
+    logic mon_select;
+  } kn_csr_wr_t;
+
+  // A write to ECC_INJECT while ARM is set withdraws the armed request from
+  // the slices for this many cycles before the new value takes effect
+  localparam int unsigned KN_INJECT_WITHDRAW_CYCLES = 4;
+
 endpackage
