@@ -948,7 +948,7 @@ ECC_INJECT arms a flip of one or two bits in the next write of a data row or of 
 
 A data codeword is 72 bits: data bits 0 to 63 of the granule, then its 8 check bits at positions 64 to 71. A tag codeword is the tag entry payload followed by its 7 check bits. The payload is valid (bit 0), dirty (bit 1), stash (bit 2), partition (bits 8:3) and the tag from bit 9 up, so the codeword is 47 bits at the full size (31-bit tag) and 50 bits at the layout size (34-bit tag).
 
-The next data write is any write of a row of a data bank of that slice (full-line write, read-modify-write, fill or ECC correction). The next tag write is any write of one tag way entry of that slice, whatever its cause. When one operation writes several tag ways, the lowest way written takes the flip. Any write to ECC_INJECT replaces a pending request. A write with ARM set is illegal when SLICE is not below ``NUM_SLICES``, a bit position is not below the codeword width, or DOUBLE is set with BIT0 equal to BIT1.
+The next data write is any write of a row of a data bank of that slice (full-line write, read-modify-write, fill or ECC correction). The next tag write is any write of one tag way entry of that slice, whatever its cause. When one operation writes several tag ways, the lowest way written takes the flip. Any write to ECC_INJECT replaces a pending request. A write while ARM reads 0 takes effect with no wait state. A write while ARM reads 1 is held with PREADY low for four cycles, in which the armed request is withdrawn from its slice, and then takes effect. The slice may be applying the armed flip just as that write arrives. The flip is then applied once and counts for the old request, and the new value is armed afterwards as a request of its own, so the write is never lost and neither request flips twice. For example, a write of a new data flip that lands in the cycle the old one is written to the bank leaves one flipped row from the old request, ARM reads 1 after the write, and the new flip goes to the next data write of its slice. To get two flips in a row, software waits until ARM reads 0 before it writes the second request. Whether a replaced request was applied before it was withdrawn shows only in the error it leaves behind. A write with ARM set is illegal when SLICE is not below ``NUM_SLICES``, a bit position is not below the codeword width, or DOUBLE is set with BIT0 equal to BIT1.
 
 Maintenance commands
 --------------------

@@ -340,6 +340,83 @@ async def injection(dut):
     assert get(dut.csr_slice_inject_o) == 0
 
 
+def inject_cfg_of(value):
+    """Slice request of an ECC_INJECT value, from the codeword layout of the interface specification."""
+    tag = (value >> 1) & 1
+    granule = (value >> 8) & 7
+
+    def position(bit):
+        if tag:
+            return bit
+        if bit < 64:
+            return granule * 64 + bit
+        return 512 + granule * 8 + bit - 64
+
+    return {
+        "tag": tag,
+        "double_bit": (value >> 2) & 1,
+        "bit0": position((value >> 16) & 0x7F),
+        "bit1": position((value >> 24) & 0x7F),
+    }
+
+
+@cocotb.test()
+async def inject_during_flip(dut):
+    """A write of ECC_INJECT around the flip of the armed request is neither lost nor applied twice."""
+    env = Env(dut)
+    await env.start()
+    model = env.slices
+    model.flip_model = True
+    target = NUM_SLICES - 1
+
+    def request(slice_idx, granule, bit0):
+        return (
+            field("ECC_INJECT", "ARM", 1)
+            | field("ECC_INJECT", "SLICE", slice_idx)
+            | field("ECC_INJECT", "GRANULE", granule)
+            | field("ECC_INJECT", "BIT0", bit0)
+        )
+
+    for delay in (1, 2):
+        model.flip_done_delay = delay
+        for offset in range(-4, 7):
+            first = request(target, 1, 3 + offset + 4)
+            second = request(target if offset % 2 == 0 else 0, 6, 66)
+            model.flips.clear()
+            model.flip_requests.clear()
+            await env.write(off("ECC_INJECT"), first)
+            await env.cycles(3)
+            flip_at = model.cycle + 6
+            model.flip_write_at = flip_at
+            while model.cycle < flip_at + offset:
+                await FallingEdge(dut.clk_i)
+            await env.write(off("ECC_INJECT"), second)
+            where = f"done delay {delay}, write at flip {offset:+d}"
+
+            # The new request is pending whatever happened to the old one
+            assert await env.read(off("ECC_INJECT")) == second, where
+            assert model.flip_write_at is None, where
+            model.flip_write_at = model.cycle + 2
+            await env.cycles(4 + delay + 4)
+            assert await env.read(off("ECC_INJECT")) == second & ~1, f"{where}: ARM still set"
+
+            # The old request flips at most once, at its write; the new one exactly once, after it
+            old_cfg = inject_cfg_of(first)
+            new_cfg = inject_cfg_of(second)
+            new_slice = (second >> 4) & 0xF
+            applied = [(cycle, s, unpack(c, INJECT)) for cycle, s, c in model.flips]
+            old_flips = [f for f in applied if f[2] == old_cfg]
+            new_flips = [f for f in applied if f[2] == new_cfg and f[1] == new_slice]
+            assert len(old_flips) + len(new_flips) == len(applied), f"{where}: {applied}"
+            assert len(old_flips) <= 1 and len(new_flips) == 1, f"{where}: {applied}"
+            if old_flips:
+                assert old_flips[0][0] == flip_at and old_flips[0][1] == target, where
+                assert applied.index(old_flips[0]) == 0, where
+            requests = [r for r in model.flip_requests if unpack(r[2], INJECT) == new_cfg]
+            assert len(requests) == 1, f"{where}: new request taken {len(requests)} times"
+            await env.cycles(4)
+
+
 def err_event(kind, set_idx=0, way=0, line=0, granule=0, scrub=0, resp=0):
     return {"kind": kind, "set": set_idx, "way": way, "line": line, "granule": granule, "scrub": scrub, "resp": resp}
 

@@ -71,6 +71,17 @@ class SliceModel:
         self.stat_values = {}
         self.part_writes = []
         self.inject_done_pulse = 0
+        # Flip model: takes a request when the level rises, applies it at the
+        # one data write given by flip_write_at and reports it flip_done_delay
+        # cycles later. A request dropped before that write is withdrawn.
+        self.flip_model = False
+        self.flip_done_delay = 1
+        self.flip_write_at = None
+        self.flip_taken = [False] * NUM_SLICES
+        self.flip_armed = [None] * NUM_SLICES
+        self.flip_done_due = []
+        self.flip_requests = []
+        self.flips = []
         self.err_queues = [deque() for _ in range(NUM_SLICES)]
         self.err_accepted = []
         self.err_accept_now = []
@@ -150,8 +161,11 @@ class SliceModel:
         dut.slice_csr_maint_done_i.value = sum(d << s for s, d in enumerate(self.maint_done))
 
         # Injection done pulse
-        dut.slice_csr_inject_done_i.value = self.inject_done_pulse
-        self.inject_done_pulse = 0
+        if self.flip_model:
+            self.flip_step()
+        else:
+            dut.slice_csr_inject_done_i.value = self.inject_done_pulse
+            self.inject_done_pulse = 0
 
         # Status bus answers after a delay
         req = get(dut.csr_slice_stat_req_o)
@@ -181,6 +195,35 @@ class SliceModel:
                 word |= pack(event, ERR) << (ERR_W * s)
         dut.slice_csr_err_valid_i.value = valid
         dut.slice_csr_err_i.value = word
+
+
+    def flip_step(self):
+        dut = self.dut
+        level = get(dut.csr_slice_inject_o)
+        cfg = get(dut.csr_slice_inject_cfg_o)
+        done = 0
+        for due, s in list(self.flip_done_due):
+            if self.cycle >= due:
+                done |= 1 << s
+                self.flip_done_due.remove((due, s))
+        write_now = self.flip_write_at is not None and self.cycle >= self.flip_write_at
+        if write_now:
+            self.flip_write_at = None
+        for s in range(NUM_SLICES):
+            # The write sees the request registered in the cycle before, so a
+            # request dropped in this cycle can still be applied
+            if write_now and self.flip_armed[s] is not None:
+                self.flips.append((self.cycle, s, self.flip_armed[s]))
+                self.flip_armed[s] = None
+                self.flip_done_due.append((self.cycle + self.flip_done_delay, s))
+            if not (level >> s) & 1:
+                self.flip_taken[s] = False
+                self.flip_armed[s] = None
+            elif not self.flip_taken[s]:
+                self.flip_taken[s] = True
+                self.flip_armed[s] = cfg
+                self.flip_requests.append((self.cycle, s, cfg))
+        dut.slice_csr_inject_done_i.value = done
 
 
 class Env:

@@ -22,6 +22,7 @@ TESTS = [
     "slave_errors",
     "partition_broadcast",
     "injection",
+    "inject_during_flip",
     "error_log",
     "interrupts",
     "monitor_read",
