@@ -8,7 +8,9 @@ tile anything larger from the macros (rtl/common_asap7.f). The full-size design
 is synthesized and timed as a whole. The layout build (two slices of 256 KiB
 and two request ports) is about 2 x 150,000 cells plus macros, which is more
 than one layout run on our machines can take, so ``make pnr`` places and routes
-it unit by unit, every unit from the same configuration and SDC.
+it unit by unit, every unit from the same configuration and SDC. A unit that
+stays over the layout limit is laid out as its replicated part instead, from
+the same configuration and SDC.
 
 Flow
 ----
@@ -27,11 +29,13 @@ outside the repository in ``../build/syn/<unit>`` (``SYN_BUILD`` moves them).
    * - ``make synth UNIT=kn_tagpipe``
      - one unit (or a list) at the full size, ``SIZE=layout`` for the layout size
    * - ``make pnr UNIT=kn_ingress``
-     - one unit at the layout size, from synthesis to the final report, then the sign-off check
+     - one unit or replicated part at the layout size, from synthesis to the final report, then the sign-off check
    * - ``make pnr``
      - every unit of the layout build in turn
    * - ``make gls``
-     - the reset check of the synthesized layout-size ``kn_csr`` netlist in Icarus
+     - the reset check from X of every laid-out unit's layout-size netlist in Icarus
+   * - ``make gls-top``
+     - the top-level smoke test on the layout-size ``kn_top`` netlist in Verilator
 
 Sources come from the unit's file list, read after rtl/common_asap7.f. The
 behavioral RAMs of rtl/common.f and the macro models of rtl/common_asap7_sim.f
@@ -75,6 +79,16 @@ A unit gets those of the four parameters that it declares. The units of the
 layout build are ``kn_csr``, ``kn_maint``, ``kn_ingress``, ``kn_tagpipe``
 (with ``kn_repl``, ``kn_stash`` and ``kn_atomic`` inside), ``kn_mshr``,
 ``kn_mem``, ``kn_data`` and ``kn_dist``.
+
+``kn_dist`` holds nothing but its ports and the wiring between them and the
+networks, so it is laid out as one ``kn_dist_port`` (``make pnr
+UNIT=kn_dist_port``): a core port with its burst split, reorder buffer, write
+tracker and network source side. The I/O port differs from it only in the
+stash bit of its write split. A replicated part is synthesized with the
+parameters of the layout build that it declares and its own defaults for the
+rest, and it needs only a file list in syn/flow.mk to be laid out. ``kn_data``
+is meant to be laid out as one data bank with its stages in the same way once
+that part is a module of its own.
 
 The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 (``WC`` and ``BC``) are checked at sign-off. The macros have one library each,
@@ -121,16 +135,38 @@ the port delays of every other input and no exception.
 Gate-level check
 ----------------
 
-``make gls`` synthesizes ``kn_csr`` at the layout size and simulates the
-netlist in Icarus with the platform's RVT cell models and the macro models
-(syn/gls_tb.sv). Every flop starts at X. The test holds reset for four
-cycles, checks that every control output (PREADY, PSLVERR, the interrupt, the
-partition write, maintenance start, injection, status request, error ready and
-the slice configuration) is known in every cycle from then on, reports the
-slices initialized after 272 cycles and reads CONFIG, which must return
-0x08020102 as the register map gives it for the layout build. The target fails
-unless the test prints ``GLS PASS``. A top-level gate-level test waits for a
-``kn_top`` netlist.
+``make gls`` synthesizes every unit of ``GLS_UNITS`` at the layout size and
+simulates its netlist in Icarus with the platform's RVT cell models and the
+macro models. These are the units that ``make pnr`` lays out. The testbench
+syn/gls/kn_gls_tb.sv is the same for every unit. Every flop starts at X, reset
+is held for four cycles, and every control output of the unit must be known at
+every rising edge from the first one in reset to the end of the run. A wrapper
+per unit, syn/gls/<unit>.sv, ties the unit's inputs to idle values, names its
+control outputs and runs a short sequence of its own after reset. The target
+fails unless every unit prints ``GLS PASS``. A unit that joins the layout
+build gets a wrapper and an entry in ``GLS_UNITS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - control outputs
+     - sequence after reset
+   * - ``kn_csr``
+     - PREADY, PSLVERR, the interrupt, the partition write, the slice configuration, maintenance start, injection, status request and error ready
+     - the slices report initialization after 272 cycles, then CONFIG is read and must return 0x08020102, the layout build's value in the register map
+   * - ``kn_maint``
+     - maintenance done, way power, the ingress valid, the allocation ways, tag and data power-down and way initialization
+     - 300 idle cycles, after which every way must be powered and nothing offered to ingress, then 200 cycles with the scrubber on at an interval of 8, which must offer at least one scrub read
+
+``make gls-top`` runs the top-level smoke test ``smoke_every_port_every_slice``
+(dv/top/cocotb_smoke.py) on the layout-size ``kn_top`` netlist in Verilator
+with the same cell and macro models, through syn/gls_top.py. The netlist's
+top module is renamed ``kn_top_netlist`` and wrapped in a ``kn_top`` that
+make generates from the ports and parameters of rtl/top/kn_top.sv, so the
+testbench dv/top/kn_tb_top.sv instantiates it unchanged. The wrapper stops at
+elaboration if the testbench asks for another size. The bound checkers are
+left out because the netlist has none of their signals.
 
 Results
 -------

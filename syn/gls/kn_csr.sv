@@ -1,16 +1,18 @@
-// Reset and first-read check of the synthesized layout-size kn_csr netlist
+// kn_csr under the gate-level reset check: slices idle, then a CONFIG read
 `timescale 1ns / 1ps
 
-module kn_gls_tb;
+module kn_gls_unit (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    output logic [1023:0] control_o,
+    output logic          done_o,
+    output int            errors_o
+);
 
   localparam int unsigned NumSlices = 2;
   localparam int unsigned InitCycles = 256 + 16;
   localparam logic [15:0] ConfigAddr = 16'h0008;
   localparam logic [31:0] ConfigLayout = 32'h0802_0102;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int errors = 0;
 
   logic apb_psel = 1'b0;
   logic apb_penable = 1'b0;
@@ -27,12 +29,14 @@ module kn_gls_tb;
   logic [NumSlices-1:0] stat_req;
   logic [NumSlices-1:0] err_ready;
 
-  always #1.175 clk = ~clk;
+  initial begin
+    done_o   = 1'b0;
+    errors_o = 0;
+  end
 
-  // Every flop of the netlist starts at X
   kn_csr u_dut (
-      .clk_i                    (clk),
-      .rst_ni                   (rst_n),
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
       .apb_psel_i               (apb_psel),
       .apb_penable_i            (apb_penable),
       .apb_paddr_i              (apb_paddr),
@@ -65,74 +69,41 @@ module kn_gls_tb;
       .csr_slice_err_ready_o    (err_ready)
   );
 
-  // Control outputs must be known from the first edge in reset on
-  task automatic check_known(input string when);
-    if ($isunknown(
-            {
-              apb_pready,
-              apb_pslverr,
-              irq,
-              part_wr,
-              slice_cfg,
-              maint_start,
-              inject,
-              stat_req,
-              err_ready
-            }
-        )) begin
-      $display("GLS ERROR %s at %0t: control output unknown", when, $time);
-      errors++;
-    end
-  endtask
+  assign control_o = 1024'({
+    apb_pready, apb_pslverr, irq, part_wr, slice_cfg, maint_start, inject, stat_req, err_ready
+  });
 
   initial begin
-    repeat (4) @(posedge clk);
-    check_known("in reset");
-    @(negedge clk) rst_n = 1'b1;
+    @(posedge rst_ni);
 
     // Slice initialization
-    repeat (InitCycles) begin
-      @(posedge clk);
-      check_known("after reset");
-    end
-    @(negedge clk) slice_init_done = '1;
+    repeat (InitCycles) @(posedge clk_i);
+    @(negedge clk_i) slice_init_done = '1;
 
     // CONFIG read, sampled half a cycle before the completing edge
-    @(negedge clk);
+    @(negedge clk_i);
     apb_psel  = 1'b1;
     apb_paddr = ConfigAddr;
-    @(negedge clk) apb_penable = 1'b1;
+    @(negedge clk_i) apb_penable = 1'b1;
     #0.2;
     for (int wait_cycles = 0; apb_pready !== 1'b1; wait_cycles++) begin
       if (wait_cycles == 64) begin
         $display("GLS ERROR: no PREADY");
-        errors++;
+        errors_o++;
         break;
       end
-      @(posedge clk);
-      check_known("in the read");
-      @(negedge clk);
+      @(negedge clk_i);
       #0.2;
     end
     if (apb_prdata !== ConfigLayout || apb_pslverr !== 1'b0) begin
       $display("GLS ERROR: CONFIG read 0x%08h slverr %b, expected 0x%08h", apb_prdata, apb_pslverr,
                ConfigLayout);
-      errors++;
+      errors_o++;
     end
-    @(negedge clk);
+    @(negedge clk_i);
     apb_psel = 1'b0;
     apb_penable = 1'b0;
-
-    repeat (8) begin
-      @(posedge clk);
-      check_known("after the read");
-    end
-    if (errors == 0) begin
-      $display("GLS PASS");
-    end else begin
-      $display("GLS FAIL: %0d errors", errors);
-    end
-    $finish;
+    done_o = 1'b1;
   end
 
 endmodule
