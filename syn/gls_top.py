@@ -31,5 +31,14 @@ def test_smoke_every_port_every_slice_netlist():
             "KN_TB_BUILD": str(out),
             "KN_TB_TEST": TESTCASE,
         },
-        extra_args=["-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN", "-Wno-PINMISSING"],
+        # The wrapper's size check is an elaboration $fatal, which Verilator
+        # reports as a warning unless told otherwise
+        extra_args=[
+            "-Werror-USERFATAL",
+            "-Wno-lint",
+            "-Wno-style",
+            "-Wno-MULTIDRIVEN",
+            "-Wno-PINMISSING",
+            "-Wno-SPECIFYIGN",
+        ],
     )
