@@ -18,6 +18,11 @@ export SDC_FILE = $(KN_SYN_DIR)constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = $(KN_HIERARCHICAL)
+# The slang front end copies the body of every instance unless instance
+# caching is on, which would give sixteen kn_slice modules at the full size.
+# With it, instances with the same parameters share one module, so each slice
+# unit and port variant is synthesized once.
+export SYNTH_SLANG_ARGS = $(if $(filter 1,$(KN_HIERARCHICAL)),--disable-instance-caching=false)
 export ADDER_MAP_FILE =
 
 # Slow corner for optimization, both corners for sign-off. The macro

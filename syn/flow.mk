@@ -38,6 +38,15 @@ kn_mem_LISTS := rtl/mshr_mem.f
 kn_maint_LISTS := rtl/maint.f
 kn_csr_LISTS := rtl/csr.f
 
+# Units reported inside the kn_top synthesis, as name and the instance whose
+# cells are counted
+kn_slice_path := g_slice[0].u_slice/
+kn_top_UNIT_PREFIXES := kn_slice $(kn_slice_path) \
+  kn_ingress $(kn_slice_path)u_ingress/ kn_tagpipe $(kn_slice_path)u_tagpipe/ \
+  kn_mshr $(kn_slice_path)u_mshr/ kn_mem $(kn_slice_path)u_mem/ \
+  kn_data $(kn_slice_path)u_data/ kn_maint $(kn_slice_path)u_maint/ \
+  kn_dist u_dist/ kn_dist_port u_dist/g_port[0].u_port/ kn_csr u_csr/
+
 # The behavioral RAMs and the macro models are for simulation only, so they are
 # dropped from every synthesis source list, as are files listed twice.
 SYN_SIM_ONLY := rtl/common/kn_ram_1rw.sv rtl/common/kn_ram_1r1w.sv
@@ -79,8 +88,9 @@ syn-run:
 	mkdir -p $(SYN_BUILD)/$(SYN_RUN_UNIT)
 	$(syn_run) synth
 	$(syn_run) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=kn_synth_timing \
-	  KN_REPORT=$(SYN_RUN_REPORTS)/kn_synth_timing.rpt
-	grep -E '^(cells|area|wns|path|internal)' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt
+	  KN_REPORT=$(SYN_RUN_REPORTS)/kn_synth_timing.rpt \
+	  KN_UNIT_PREFIXES="$($(SYN_RUN_UNIT)_UNIT_PREFIXES)"
+	grep -E '^(cells|area|wns|path|internal|unit)' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt
 ifneq ($(SYN_RUN_LAYOUT),)
 	@cells=$$(awk '/^cells/ { print $$2 }' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt); \
 	[ "$$cells" -le $(PNR_MAX_CELLS) ] || { \

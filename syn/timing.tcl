@@ -136,6 +136,59 @@ if {[llength $internal] > 0} {
     [get_full_name [get_property $path_end startpoint]] \
     [get_full_name [get_property $path_end endpoint]]]
 }
+
+# Units of a hierarchical build. Cells and area are counted in the instance
+# named by the prefix. The worst slack is over every instance of the unit
+# (indices ignored), from the worst endpoints of the whole design; a unit with
+# none of them reports the bound.
+if {[env_var_exists_and_non_empty KN_UNIT_PREFIXES]} {
+  set unit_names {}
+  foreach {name prefix} $::env(KN_UNIT_PREFIXES) {
+    lappend unit_names $name
+    set unit_prefix($name) $prefix
+    set unit_cells($name) 0
+    set unit_macros($name) 0
+    set unit_area($name) 0.0
+    set unit_wns($name) ""
+    regsub -all {\[[0-9]+\]} $prefix {[]} unit_any($name)
+  }
+  foreach inst [$block getInsts] {
+    regsub -all {\\} [$inst getName] {} inst_name
+    set master [$inst getMaster]
+    foreach name $unit_names {
+      if {[string first $unit_prefix($name) $inst_name] == 0} {
+        incr unit_cells($name)
+        if {[$master isBlock]} {
+          incr unit_macros($name)
+        }
+        set unit_area($name) [expr {$unit_area($name) \
+          + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+      }
+    }
+  }
+  set endpoint_count 20000
+  set worst_ends [find_timing_paths -path_delay max -corner WC -sort_by_slack \
+    -group_path_count $endpoint_count -endpoint_path_count 1]
+  set bound [get_property [lindex $worst_ends end] slack]
+  foreach path_end $worst_ends {
+    regsub -all {\\} [get_full_name [get_property $path_end endpoint]] {} end_name
+    regsub -all {\[[0-9]+\]} $end_name {[]} end_name
+    foreach name $unit_names {
+      if {$unit_wns($name) eq "" && [string first $unit_any($name) $end_name] == 0} {
+        set unit_wns($name) [get_property $path_end slack]
+      }
+    }
+  }
+  foreach name $unit_names {
+    if {$unit_wns($name) eq ""} {
+      set wns_text [format "above %.1f ps" $bound]
+    } else {
+      set wns_text [format "%.1f ps" $unit_wns($name)]
+    }
+    puts $report [format "unit %s cells %d (%d macros) area %.1f um2 wns %s" $name \
+      $unit_cells($name) $unit_macros($name) $unit_area($name) $wns_text]
+  }
+}
 close $report
 
 report_checks -path_delay max -corner WC -group_path_count 20 -endpoint_path_count 1 \
