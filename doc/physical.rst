@@ -43,14 +43,23 @@ are dropped from every synthesis list, and a file listed twice is read once.
 Synthesis uses the slang front end and the flow's own mapping (``SYNTH_ARGS =
 -noabc`` only removes the generic ABC pass of ``synth``), with no adder map.
 ``kn_top`` and ``kn_slice`` keep their hierarchy and every other unit is
-flattened.
+flattened. In a hierarchical build the front end runs with instance caching
+(``--disable-instance-caching=false``), so instances with the same parameters
+share one module. Without it the slang front end copies every instance, and
+the full-size ``kn_top`` read as sixteen slices with all their units. With it
+the full-size design is 83 modules, with ``kn_slice`` and each unit inside it
+once and ``kn_dist_port`` once per port kind. Modules larger than about 1,000
+NAND2 equivalents keep their hierarchy (the platform's
+``SYNTH_MINIMUM_KEEP_SIZE``) and smaller ones are flattened into their parent.
 
 After synthesis a run times the netlist at the slow corner with OpenSTA in
 OpenROAD (syn/timing.tcl) and writes ``kn_synth_timing.rpt`` beside the flow's reports:
 cells, area, worst slack, and the worst path of each of the three worst
 signals (bits of one bus count as one signal), then the worst flop-to-flop
-path. Reset pins are not timed at this point because the reset net is not yet
-buffered. After a layout run the same script checks sign-off on the routed
+path. For ``kn_top`` it adds a line per unit with the cells, macros and area of
+the unit's first instance and the worst slack of any path ending in any of its
+instances, taken from the 20,000 worst endpoints. Reset pins are not timed at
+this point because the reset net is not yet buffered. After a layout run the same script checks sign-off on the routed
 design with extracted parasitics and fails the target unless every signal net
 is routed, the router reports no DRC violation, and setup, hold, recovery and
 removal slack are non-negative at both corners. ``PNR_STAGE=grt`` stops a
@@ -187,10 +196,10 @@ macros.
      - worst flop-to-flop slack (ps)
      - measured by
    * - ``kn_csr``
-     - 8,030 (2)
-     - 1,549
-     - 690
-     - 1,496
+     - 7,866 (2)
+     - 1,536
+     - 692
+     - 1,480
      - ``make synth UNIT=kn_csr SIZE=layout``
    * - ``kn_maint``
      - 4,187 (0)
@@ -268,7 +277,9 @@ packed removes the need for the override.
 
 The ``kn_maint`` run took 62 minutes on a heavily shared machine with a peak of
 3.7 GB, and the ``kn_csr`` run, with its two fakeregfile macros placed, took 43
-minutes with a peak of 5.4 GB.
+minutes with a peak of 5.4 GB. The ``kn_csr`` layout predates the split of the
+register block into ``kn_csr_apb``, ``kn_csr_regs`` and ``kn_csr_part`` and has
+not been run again since.
 
 Worst paths
 ~~~~~~~~~~~
@@ -292,17 +303,17 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``csr_slice_err_ready_o[1]``
      - error-log arbitration between the slices, valid to ready
    * - ``kn_csr``
-     - 885
+     - 866
      - 15
-     - ``apb_paddr_i[8]``
-     - ``csr_slice_maint_cmd_o`` flop
-     - APB address decode into the maintenance command register
+     - ``apb_paddr_i[11]``
+     - ``u_regs.maint_size_o`` flop (the MAINT_SIZE register)
+     - APB address decode into the MAINT_SIZE register
    * - ``kn_csr``
-     - 913
+     - 867
      - 14
-     - ``apb_paddr_i[5]``
-     - ``rsp_rdata_q``
-     - APB read multiplexer
+     - ``apb_paddr_i[11]``
+     - ``u_regs.scrub_interval_q`` flop
+     - the same decode into SCRUB_CTRL
    * - ``kn_maint``
      - 797
      - 17
@@ -476,15 +487,16 @@ largest contributors are flop tables that could be RAMs or could be shared:
 Not run yet
 ~~~~~~~~~~~
 
-``make synth`` of the full-size ``kn_top`` was started but was stopped after
-85 minutes, still in the coarse synthesis passes, so the full-size figures and the timing of
-the paths that cross units are missing. The units were not synthesized at the
-full size either. ``make pnr`` has been signed off for ``kn_maint`` and
-``kn_csr``, the two units under the layout limit. The gate-level check runs on the
-``kn_csr`` netlist, not on ``kn_top``.
-
-Full-size synthesis keeps the hierarchy so that shared units are synthesized
-once, but ``kn_slice`` takes its slice index as a parameter (for ``kn_maint``),
-which makes sixteen different slice modules. Only the slice glue and
-``kn_maint`` are repeated, because the other units have the same parameters in
-every slice.
+The full-size ``make synth`` of ``kn_top`` has not finished, so the full-size
+figures and the timing of the paths that cross units are missing. Before
+instance caching was turned on, a run spent 61 minutes with a peak of 3.3 GB in
+reading the design alone, because every slice was a module of its own. The
+units were not synthesized at the full size either. ``make pnr`` has been
+signed off for ``kn_maint`` and ``kn_csr``, the two units under the layout
+limit, and has not run for ``kn_dist_port``. ``make gls-top`` has not run,
+because the layout-size ``kn_top`` synthesis it needs has not been made. Its
+parts were run on their own: Verilator with the cell and macro models ran the
+``reset_values_and_access`` unit test of the register block on the
+``kn_csr`` netlist, and the generated wrapper, with the RTL ``kn_top``
+standing in for the netlist, elaborated under dv/top/kn_tb_top.sv in Verilator
+at the layout size and stopped at another size.
