@@ -95,9 +95,10 @@ UNIT=kn_dist_port``): a core port with its burst split, reorder buffer, write
 tracker and network source side. The I/O port differs from it only in the
 stash bit of its write split. A replicated part is synthesized with the
 parameters of the layout build that it declares and its own defaults for the
-rest, and it needs only a file list in syn/flow.mk to be laid out. ``kn_data``
-is meant to be laid out as one data bank with its stages in the same way once
-that part is a module of its own.
+rest, and it is built from the unit file list that holds its module, so any
+module can be named in ``UNIT``. ``kn_data`` is meant to be laid out as one
+data bank with its stages in the same way once that part is a module of its
+own.
 
 The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 (``WC`` and ``BC``) are checked at sign-off. The macros have one library each,

@@ -29,7 +29,6 @@ HIERARCHICAL_UNITS := kn_top kn_slice
 kn_top_LISTS := rtl/kn_top_asap7.f
 kn_slice_LISTS := rtl/kn_top_asap7.f
 kn_dist_LISTS := rtl/dist.f
-kn_dist_port_LISTS := rtl/dist.f
 kn_tagpipe_LISTS := rtl/tagpipe.f
 kn_ingress_LISTS := rtl/ingress_data.f
 kn_data_LISTS := rtl/ingress_data.f
@@ -37,6 +36,12 @@ kn_mshr_LISTS := rtl/mshr_mem.f
 kn_mem_LISTS := rtl/mshr_mem.f
 kn_maint_LISTS := rtl/maint.f
 kn_csr_LISTS := rtl/csr.f
+
+# A part of a unit (a module inside it, such as one data bank with its
+# stages) is built from the unit list that holds its module
+UNIT_LISTS := rtl/dist.f rtl/tagpipe.f rtl/ingress_data.f rtl/mshr_mem.f rtl/maint.f rtl/csr.f
+unit_lists = $(or $($(1)_LISTS),$(firstword $(foreach list,$(UNIT_LISTS),$(if $(shell \
+  grep -l -E '^module $(1)\b' $(call syn_list_files,$(list)) 2>/dev/null),$(list)))))
 
 # Units reported inside the kn_top synthesis, as name and the instance whose
 # cells are counted
@@ -51,7 +56,7 @@ kn_top_UNIT_PREFIXES := kn_slice $(kn_slice_path) \
 # dropped from every synthesis source list, as are files listed twice.
 SYN_SIM_ONLY := rtl/common/kn_ram_1rw.sv rtl/common/kn_ram_1r1w.sv
 syn_list_files = $(shell sed -e 's://.*$$::' $(1) | awk 'NF { print $$1 }')
-syn_sources = $(shell printf '%s\n' $(call syn_list_files,rtl/common_asap7.f $($(1)_LISTS)) \
+syn_sources = $(shell printf '%s\n' $(call syn_list_files,rtl/common_asap7.f $(call unit_lists,$(1))) \
   | awk '!seen[$$0]++' \
   | grep -v -x -F $(addprefix -e ,$(SYN_SIM_ONLY) $(call syn_list_files,rtl/common_asap7_sim.f)))
 syn_module_file = $(shell grep -l -E '^module $(1)\b' $(call syn_sources,$(1)) 2>/dev/null)
@@ -82,8 +87,8 @@ SYN_RUN_REPORTS = $(call syn_reports,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE))
 
 syn-run:
 	@[ -n "$${FLOW_HOME:-}" ] || { echo "FLOW_HOME is not set"; exit 1; }
-	@[ -n "$($(SYN_RUN_UNIT)_LISTS)" ] || { echo "no file list for unit $(SYN_RUN_UNIT)"; exit 1; }
-	@for list in rtl/common_asap7.f $($(SYN_RUN_UNIT)_LISTS); do \
+	@[ -n "$(call unit_lists,$(SYN_RUN_UNIT))" ] || { echo "no file list for unit $(SYN_RUN_UNIT)"; exit 1; }
+	@for list in rtl/common_asap7.f $(call unit_lists,$(SYN_RUN_UNIT)); do \
 	  [ -f $$list ] || { echo "$(SYN_RUN_UNIT): missing file list $$list"; exit 1; }; done
 	mkdir -p $(SYN_BUILD)/$(SYN_RUN_UNIT)
 	$(syn_run) synth
