@@ -360,6 +360,19 @@ def inject_cfg_of(value):
     }
 
 
+async def wait_states(env, access):
+    """Cycles of the access phase with PREADY low while one access runs."""
+    dut = env.dut
+    task = cocotb.start_soon(access)
+    count = 0
+    while not task.done():
+        await RisingEdge(dut.clk_i)
+        if get(dut.apb_psel_i) and get(dut.apb_penable_i) and not get(dut.apb_pready_o):
+            count += 1
+    await task
+    return count
+
+
 @cocotb.test()
 async def inject_during_flip(dut):
     """A write of ECC_INJECT around the flip of the armed request is neither lost nor applied twice."""
@@ -376,6 +389,12 @@ async def inject_during_flip(dut):
             | field("ECC_INJECT", "GRANULE", granule)
             | field("ECC_INJECT", "BIT0", bit0)
         )
+
+    # A write with nothing armed has no wait state, a replacing write four
+    assert await wait_states(env, env.write(off("ECC_INJECT"), request(target, 0, 1))) == 0
+    assert await wait_states(env, env.write(off("ECC_INJECT"), request(target, 0, 2) & ~1)) == 4
+    assert await env.read(off("ECC_INJECT")) == request(target, 0, 2) & ~1
+    assert not model.flips
 
     for delay in (1, 2):
         model.flip_done_delay = delay
