@@ -284,9 +284,11 @@ module kn_csr_apb
   assign stat_read = eval && !apb_pwrite_i && !access_err && (reg_sel == REG_MON_STAT);
 
   // A slice may be applying the armed flip while this write arrives, and its
-  // done pulse can still be on the way. We drop the request for a few cycles
+  // done pulse can still be on the way. We drop the request for four cycles
   // first, so that pulse is counted for the old request and the slice sees
-  // the new one as a fresh request. PWDATA is held by the master meanwhile.
+  // the new one as a fresh request. This assumes that a slice applies no flip
+  // once its request has been low for a cycle and reports a flip within two
+  // cycles. PWDATA is held by the master meanwhile.
   assign inject_replace = wr_inject_now && inject_armed_i;
   assign inject_withdraw_done = (apb_state_q == APB_INJECT_WAIT) && (withdraw_count_q == '0);
   assign wr_inject = (wr_inject_now && !inject_armed_i) || inject_withdraw_done;
