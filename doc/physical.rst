@@ -47,8 +47,9 @@ flattened. In a hierarchical build the front end runs with instance caching
 (``--disable-instance-caching=false``), so instances with the same parameters
 share one module. Without it the slang front end copies every instance, and
 the full-size ``kn_top`` read as sixteen slices with all their units. With it
-the full-size design is 83 modules, with ``kn_slice`` and each unit inside it
-once and ``kn_dist_port`` once per port kind. Modules larger than about 1,000
+a read of the full-size design with the synthesis front end holds
+``kn_slice`` and each unit inside it once and ``kn_dist_port`` once per port
+kind. Modules larger than about 1,000
 NAND2 equivalents keep their hierarchy (the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE``) and smaller ones are flattened into their parent.
 
@@ -492,9 +493,8 @@ The full-size ``make synth`` of ``kn_top`` has not finished, so the full-size
 figures and the timing of the paths that cross units are missing. Before
 instance caching was turned on, a run spent 61 minutes with a peak of 3.3 GB in
 reading the design alone, because every slice was a module of its own. Read
-with instance caching, the full-size design holds 25 inferred memories, and
-only the ``kn_mshr`` record table (64 x 74 bits) is over the flow's 4,096-bit
-limit, so a full run stops at that check as the ``kn_mshr`` unit build does
+with instance caching, the only inferred memory of the full-size design over
+the flow's 4,096-bit limit is the ``kn_mshr`` record table (64 x 74 bits), so a full run stops at that check as the ``kn_mshr`` unit build does
 until the table is declared packed. The units were not synthesized at the
 full size either. ``make pnr`` has been
 signed off for ``kn_maint`` and ``kn_csr``, the two units under the layout
