@@ -491,12 +491,13 @@ Not run yet
 
 The full-size ``make synth`` of ``kn_top`` has not finished, so the full-size
 figures and the timing of the paths that cross units are missing. Before
-instance caching was turned on, a run spent 61 minutes with a peak of 3.3 GB in
-reading the design alone, because every slice was a module of its own. Read
-with instance caching, the only inferred memory of the full-size design over
-the flow's 4,096-bit limit is the ``kn_mshr`` record table (64 x 74 bits), so a full run stops at that check as the ``kn_mshr`` unit build does
-until the table is declared packed. The units were not synthesized at the
-full size either. ``make pnr`` has been
+instance caching was turned on, a ``make synth`` spent 61 minutes with a peak
+of 3.3 GB in reading the design alone, because every slice was a module of its
+own. Read with instance caching, the only inferred memory of the full-size
+design over the flow's 4,096-bit limit is the ``kn_mshr`` record table (64 x 74
+bits), so a full run stops at that check as the ``kn_mshr`` unit build does
+until the table is declared packed. The units were not synthesized at the full
+size either. ``make pnr`` has been
 signed off for ``kn_maint`` and ``kn_csr``, the two units under the layout
 limit, and has not run for ``kn_dist_port``. ``make gls-top`` has not run,
 because the layout-size ``kn_top`` synthesis it needs has not been made. Its
