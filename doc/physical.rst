@@ -246,6 +246,35 @@ macros.
      - 567
      - ``make synth UNIT=kn_dist SIZE=layout``
 
+.. list-table:: Synthesis at the full size
+   :header-rows: 1
+
+   * - unit
+     - cells (macros)
+     - area (um2)
+     - worst slack (ps)
+     - worst flop-to-flop slack (ps)
+     - measured by
+   * - ``kn_csr``
+     - 11,308 (2)
+     - 1,883
+     - 339
+     - 1,424
+     - ``make synth UNIT=kn_csr SIZE=full``
+   * - ``kn_maint``
+     - 4,129 (0)
+     - 580
+     - 878
+     - 1,332
+     - ``make synth UNIT=kn_maint SIZE=full``
+
+At the full size the worst path of ``kn_csr`` is the error-log arbitration
+over sixteen slices, from ``slice_csr_err_valid_i[12]`` to
+``csr_slice_err_ready_o[11]`` (depth 12). It is a feedthrough from valid to
+ready and still has 339 ps of slack after the 705 ps budget at each port. Both runs together took 3 minutes with a
+peak of 380 MB. The other units and ``kn_top`` have not been synthesized at
+the full size.
+
 ``kn_mshr`` only synthesizes with the flow's memory limit raised, because its
 64-entry record table (64 x 74 bits) is an unpacked array that Yosys infers as
 a 4,736-bit memory before mapping it to flops. The table is a CAM and belongs
