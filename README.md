@@ -78,7 +78,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 | formal/ | SymbiYosys proofs |
 | model/ | Murphi models of the line protocol (`make model`) |
 | doc/ | the specification in reStructuredText |
-| syn/ | the ASAP7 flow configuration and constraints |
+| syn/ | the ASAP7 flow configuration and constraints, and the gate-level testbenches (`make gls`, `make gls-top`) |
 | sw/ | the register header |
 
 ## Running the checks
