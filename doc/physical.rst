@@ -532,6 +532,7 @@ limit, and has not run for ``kn_dist_port``. ``make gls-top`` has not run,
 because the layout-size ``kn_top`` synthesis it needs has not been made. Its
 parts were run on their own: Verilator with the cell and macro models ran the
 ``reset_values_and_access`` unit test of the register block on the
-``kn_csr`` netlist, and the generated wrapper, with the RTL ``kn_top``
-standing in for the netlist, elaborated under dv/top/kn_tb_top.sv in Verilator
-at the layout size and stopped at another size.
+``kn_csr`` netlist, and with the RTL ``kn_top`` standing in for the netlist
+(renamed and given the layout parameters), syn/gls_top.py with the generated
+wrapper passed ``smoke_every_port_every_slice`` in 10 minutes. The wrapper
+stopped the Verilator build when the testbench asked for another size.

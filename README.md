@@ -65,7 +65,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
 - Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off, and the kn_csr layout predates its split into four modules and has not been run again. kn_dist is laid out as its replicated part kn_dist_port (`make pnr UNIT=kn_dist_port`), which has not run yet. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
 - The full-size `make synth` of kn_top has not finished, so there are no full-size figures for the top, and of the units only kn_csr and kn_maint have been synthesized at the full size (`make synth UNIT=<unit> SIZE=full`, in *Synthesis and layout*). With the slice index a port, the slang front end still copied every instance (sixteen kn_slice modules with all their units), and a `make synth` of that spent 61 minutes reading the design. Hierarchical builds now turn on the front end's instance caching, with which the front end reads the full size with kn_slice and each unit once; a full run with it has not been made. Such a run will also stop at the flow's 4,096-bit memory check on kn_mshr's record table (64 x 74 bits, an unpacked array that the front end infers as a memory), the only inferred memory over the limit when the full size is read, unless the table is declared packed or the run is given `SYNTH_MEMORY_MAX_BITS=4736` as the kn_mshr unit build is.
-- `make gls` checks only kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run: the layout-size kn_top synthesis it needs has not been made. Its parts were tried on their own: Verilator with the cell models ran a kn_csr unit test on the kn_csr netlist, and the generated wrapper, with the RTL kn_top standing in for the netlist, elaborates under the testbench at the layout size and stops at another size.
+- `make gls` checks only kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run: the layout-size kn_top synthesis it needs has not been made. Its parts were tried on their own: Verilator with the cell models ran a kn_csr unit test on the kn_csr netlist, and with the RTL kn_top standing in for the netlist, syn/gls_top.py and the generated wrapper passed the smoke test, and the wrapper stops the build at another size.
 - kn_mshr synthesizes only with `SYNTH_MEMORY_MAX_BITS=4736`, because its 64-entry record table is an unpacked array that Yosys takes for a memory.
 
 ## Layout
