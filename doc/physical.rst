@@ -8,7 +8,9 @@ tile anything larger from the macros (rtl/common_asap7.f). The full-size design
 is synthesized and timed as a whole. The layout build (two slices of 256 KiB
 and two request ports) is about 2 x 150,000 cells plus macros, which is more
 than one layout run on our machines can take, so ``make pnr`` places and routes
-it unit by unit, every unit from the same configuration and SDC.
+it unit by unit, every unit from the same configuration and SDC. A unit that
+stays over the layout limit is laid out as its replicated part instead, from
+the same configuration and SDC.
 
 Flow
 ----
@@ -27,11 +29,13 @@ outside the repository in ``../build/syn/<unit>`` (``SYN_BUILD`` moves them).
    * - ``make synth UNIT=kn_tagpipe``
      - one unit (or a list) at the full size, ``SIZE=layout`` for the layout size
    * - ``make pnr UNIT=kn_ingress``
-     - one unit at the layout size, from synthesis to the final report, then the sign-off check
+     - one unit or replicated part at the layout size, from synthesis to the final report, then the sign-off check
    * - ``make pnr``
      - every unit of the layout build in turn
    * - ``make gls``
-     - the reset check of the synthesized layout-size ``kn_csr`` netlist in Icarus
+     - the reset check from X of every laid-out unit's layout-size netlist in Icarus
+   * - ``make gls-top``
+     - the top-level smoke test on the layout-size ``kn_top`` netlist in Verilator
 
 Sources come from the unit's file list, read after rtl/common_asap7.f. The
 behavioral RAMs of rtl/common.f and the macro models of rtl/common_asap7_sim.f
@@ -39,14 +43,24 @@ are dropped from every synthesis list, and a file listed twice is read once.
 Synthesis uses the slang front end and the flow's own mapping (``SYNTH_ARGS =
 -noabc`` only removes the generic ABC pass of ``synth``), with no adder map.
 ``kn_top`` and ``kn_slice`` keep their hierarchy and every other unit is
-flattened.
+flattened. In a hierarchical build the front end runs with instance caching
+(``--disable-instance-caching=false``), so instances with the same parameters
+share one module. Without it the slang front end copies every instance, and
+the full-size ``kn_top`` read as sixteen slices with all their units. With it
+a read of the full-size design with the synthesis front end holds
+``kn_slice`` and each unit inside it once and ``kn_dist_port`` once per port
+kind. Modules larger than about 1,000
+NAND2 equivalents keep their hierarchy (the platform's
+``SYNTH_MINIMUM_KEEP_SIZE``) and smaller ones are flattened into their parent.
 
 After synthesis a run times the netlist at the slow corner with OpenSTA in
 OpenROAD (syn/timing.tcl) and writes ``kn_synth_timing.rpt`` beside the flow's reports:
 cells, area, worst slack, and the worst path of each of the three worst
 signals (bits of one bus count as one signal), then the worst flop-to-flop
-path. Reset pins are not timed at this point because the reset net is not yet
-buffered. After a layout run the same script checks sign-off on the routed
+path. For ``kn_top`` it adds a line per unit with the cells, macros and area of
+the unit's first instance and the worst slack of any path ending in any of its
+instances, taken from the 20,000 worst endpoints. Reset pins are not timed at
+this point because the reset net is not yet buffered. After a layout run the same script checks sign-off on the routed
 design with extracted parasitics and fails the target unless every signal net
 is routed, the router reports no DRC violation, and setup, hold, recovery and
 removal slack are non-negative at both corners. ``PNR_STAGE=grt`` stops a
@@ -75,6 +89,17 @@ A unit gets those of the four parameters that it declares. The units of the
 layout build are ``kn_csr``, ``kn_maint``, ``kn_ingress``, ``kn_tagpipe``
 (with ``kn_repl``, ``kn_stash`` and ``kn_atomic`` inside), ``kn_mshr``,
 ``kn_mem``, ``kn_data`` and ``kn_dist``.
+
+``kn_dist`` holds nothing but its ports and the wiring between them and the
+networks, so it is laid out as one ``kn_dist_port`` (``make pnr
+UNIT=kn_dist_port``): a core port with its burst split, reorder buffer, write
+tracker and network source side. The I/O port differs from it only in the
+stash bit of its write split. A replicated part is synthesized with the
+parameters of the layout build that it declares and its own defaults for the
+rest, and it is built from the unit file list that holds its module, so any
+module can be named in ``UNIT``. ``kn_data`` is meant to be laid out as one
+data bank with its stages in the same way once that part is a module of its
+own.
 
 The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 (``WC`` and ``BC``) are checked at sign-off. The macros have one library each,
@@ -121,16 +146,38 @@ the port delays of every other input and no exception.
 Gate-level check
 ----------------
 
-``make gls`` synthesizes ``kn_csr`` at the layout size and simulates the
-netlist in Icarus with the platform's RVT cell models and the macro models
-(syn/gls_tb.sv). Every flop starts at X. The test holds reset for four
-cycles, checks that every control output (PREADY, PSLVERR, the interrupt, the
-partition write, maintenance start, injection, status request, error ready and
-the slice configuration) is known in every cycle from then on, reports the
-slices initialized after 272 cycles and reads CONFIG, which must return
-0x08020102 as the register map gives it for the layout build. The target fails
-unless the test prints ``GLS PASS``. A top-level gate-level test waits for a
-``kn_top`` netlist.
+``make gls`` synthesizes every unit of ``GLS_UNITS`` at the layout size and
+simulates its netlist in Icarus with the platform's RVT cell models and the
+macro models. These are the units that ``make pnr`` lays out. The testbench
+syn/gls/kn_gls_tb.sv is the same for every unit. Every flop starts at X, reset
+is held for four cycles, and every control output of the unit must be known at
+every rising edge from the first one in reset to the end of the run. A wrapper
+per unit, syn/gls/<unit>.sv, ties the unit's inputs to idle values, names its
+control outputs and runs a short sequence of its own after reset. The target
+fails unless every unit prints ``GLS PASS``. A unit that joins the layout
+build gets a wrapper and an entry in ``GLS_UNITS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - control outputs
+     - sequence after reset
+   * - ``kn_csr``
+     - PREADY, PSLVERR, the interrupt, the partition write, the slice configuration, maintenance start, injection, status request and error ready
+     - the slices report initialization after 272 cycles, then CONFIG is read and must return 0x08020102, the layout build's value in the register map
+   * - ``kn_maint``
+     - maintenance done, way power, the ingress valid, the allocation ways, tag and data power-down and way initialization
+     - 300 idle cycles, after which every way must be powered and nothing offered to ingress, then 200 cycles with the scrubber on at an interval of 8, which must offer at least one scrub read
+
+``make gls-top`` runs the top-level smoke test ``smoke_every_port_every_slice``
+(dv/top/cocotb_smoke.py) on the layout-size ``kn_top`` netlist in Verilator
+with the same cell and macro models, through syn/gls_top.py. The netlist's
+top module is renamed ``kn_top_netlist`` and wrapped in a ``kn_top`` that
+make generates from the ports and parameters of rtl/top/kn_top.sv, so the
+testbench dv/top/kn_tb_top.sv instantiates it unchanged. The wrapper stops at
+elaboration if the testbench asks for another size. The bound checkers are
+left out because the netlist has none of their signals.
 
 Results
 -------
@@ -151,10 +198,10 @@ macros.
      - worst flop-to-flop slack (ps)
      - measured by
    * - ``kn_csr``
-     - 8,030 (2)
-     - 1,549
-     - 690
-     - 1,496
+     - 7,866 (2)
+     - 1,536
+     - 692
+     - 1,480
      - ``make synth UNIT=kn_csr SIZE=layout``
    * - ``kn_maint``
      - 4,187 (0)
@@ -199,6 +246,35 @@ macros.
      - 567
      - ``make synth UNIT=kn_dist SIZE=layout``
 
+.. list-table:: Synthesis at the full size
+   :header-rows: 1
+
+   * - unit
+     - cells (macros)
+     - area (um2)
+     - worst slack (ps)
+     - worst flop-to-flop slack (ps)
+     - measured by
+   * - ``kn_csr``
+     - 11,308 (2)
+     - 1,883
+     - 339
+     - 1,424
+     - ``make synth UNIT=kn_csr SIZE=full``
+   * - ``kn_maint``
+     - 4,129 (0)
+     - 580
+     - 878
+     - 1,332
+     - ``make synth UNIT=kn_maint SIZE=full``
+
+At the full size the worst path of ``kn_csr`` is the error-log arbitration
+over sixteen slices, from ``slice_csr_err_valid_i[12]`` to
+``csr_slice_err_ready_o[11]`` (depth 12). It is a feedthrough from valid to
+ready and still has 339 ps of slack after the 705 ps budget at each port. Both runs together took 3 minutes with a
+peak of 380 MB. The other units and ``kn_top`` have not been synthesized at
+the full size.
+
 ``kn_mshr`` only synthesizes with the flow's memory limit raised, because its
 64-entry record table (64 x 74 bits) is an unpacked array that Yosys infers as
 a 4,736-bit memory before mapping it to flops. The table is a CAM and belongs
@@ -232,7 +308,9 @@ packed removes the need for the override.
 
 The ``kn_maint`` run took 62 minutes on a heavily shared machine with a peak of
 3.7 GB, and the ``kn_csr`` run, with its two fakeregfile macros placed, took 43
-minutes with a peak of 5.4 GB.
+minutes with a peak of 5.4 GB. The ``kn_csr`` layout predates the split of the
+register block into ``kn_csr_apb``, ``kn_csr_regs`` and ``kn_csr_part`` and has
+not been run again since.
 
 Worst paths
 ~~~~~~~~~~~
@@ -256,17 +334,17 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``csr_slice_err_ready_o[1]``
      - error-log arbitration between the slices, valid to ready
    * - ``kn_csr``
-     - 885
+     - 866
      - 15
-     - ``apb_paddr_i[8]``
-     - ``csr_slice_maint_cmd_o`` flop
-     - APB address decode into the maintenance command register
+     - ``apb_paddr_i[11]``
+     - ``u_regs.maint_size_o`` flop (the MAINT_SIZE register)
+     - APB address decode into the MAINT_SIZE register
    * - ``kn_csr``
-     - 913
+     - 867
      - 14
-     - ``apb_paddr_i[5]``
-     - ``rsp_rdata_q``
-     - APB read multiplexer
+     - ``apb_paddr_i[11]``
+     - ``u_regs.scrub_interval_q`` flop
+     - the same decode into SCRUB_CTRL
    * - ``kn_maint``
      - 797
      - 17
@@ -440,15 +518,21 @@ largest contributors are flop tables that could be RAMs or could be shared:
 Not run yet
 ~~~~~~~~~~~
 
-``make synth`` of the full-size ``kn_top`` was started but was stopped after
-85 minutes, still in the coarse synthesis passes, so the full-size figures and the timing of
-the paths that cross units are missing. The units were not synthesized at the
-full size either. ``make pnr`` has been signed off for ``kn_maint`` and
-``kn_csr``, the two units under the layout limit. The gate-level check runs on the
-``kn_csr`` netlist, not on ``kn_top``.
-
-Full-size synthesis keeps the hierarchy so that shared units are synthesized
-once, but ``kn_slice`` takes its slice index as a parameter (for ``kn_maint``),
-which makes sixteen different slice modules. Only the slice glue and
-``kn_maint`` are repeated, because the other units have the same parameters in
-every slice.
+The full-size ``make synth`` of ``kn_top`` has not finished, so the full-size
+figures and the timing of the paths that cross units are missing. Before
+instance caching was turned on, a ``make synth`` spent 61 minutes with a peak
+of 3.3 GB in reading the design alone, because every slice was a module of its
+own. Read with instance caching, the only inferred memory of the full-size
+design over the flow's 4,096-bit limit is the ``kn_mshr`` record table (64 x 74
+bits), so a full run stops at that check as the ``kn_mshr`` unit build does
+until the table is declared packed. The units were not synthesized at the full
+size either. ``make pnr`` has been
+signed off for ``kn_maint`` and ``kn_csr``, the two units under the layout
+limit, and has not run for ``kn_dist_port``. ``make gls-top`` has not run,
+because the layout-size ``kn_top`` synthesis it needs has not been made. Its
+parts were run on their own: Verilator with the cell and macro models ran the
+``reset_values_and_access`` unit test of the register block on the
+``kn_csr`` netlist, and with the RTL ``kn_top`` standing in for the netlist
+(renamed and given the layout parameters), syn/gls_top.py with the generated
+wrapper passed ``smoke_every_port_every_slice`` in 10 minutes. The wrapper
+stopped the Verilator build when the testbench asked for another size.

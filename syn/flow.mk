@@ -2,9 +2,10 @@
 #
 #   make synth                     kn_top at the full size, hierarchical
 #   make synth UNIT=kn_tagpipe     one or more units (SIZE=full or layout)
-#   make pnr UNIT=kn_ingress       one unit of the layout build to route
+#   make pnr UNIT=kn_ingress       one unit or part of the layout build to route
 #   make pnr                       every unit of the layout build in turn
-#   make gls                       reset check of the synthesized kn_csr
+#   make gls                       reset check of every laid-out unit's netlist
+#   make gls-top                   top-level smoke test on the kn_top netlist
 
 SYN_BUILD ?= $(abspath $(CURDIR)/../build/syn)
 SYN_CONFIG := $(CURDIR)/syn/config.mk
@@ -16,8 +17,11 @@ PNR_STAGE ?= finish
 # is refused before floorplan and has to be split
 PNR_MAX_CELLS ?= 40000
 
-# Units of the layout build, laid out one by one
-LAYOUT_UNITS := kn_csr kn_maint kn_ingress kn_tagpipe kn_mshr kn_mem kn_data kn_dist
+# Units of the layout build, laid out one by one. A unit that stays over the
+# cell limit is laid out as its replicated part instead, from the same
+# configuration and SDC: kn_dist as kn_dist_port (a core port with its reorder
+# buffer, write tracker and network source side; kn_dist around it is wiring).
+LAYOUT_UNITS := kn_csr kn_maint kn_ingress kn_tagpipe kn_mshr kn_mem kn_data kn_dist_port
 LAYOUT_PARAMS := NUM_PORTS=2 NUM_CORE_PORTS=1 NUM_SLICES=2 NUM_SETS=256
 HIERARCHICAL_UNITS := kn_top kn_slice
 
@@ -33,11 +37,26 @@ kn_mem_LISTS := rtl/mshr_mem.f
 kn_maint_LISTS := rtl/maint.f
 kn_csr_LISTS := rtl/csr.f
 
+# A part of a unit (a module inside it, such as one data bank with its
+# stages) is built from the unit list that holds its module
+UNIT_LISTS := rtl/dist.f rtl/tagpipe.f rtl/ingress_data.f rtl/mshr_mem.f rtl/maint.f rtl/csr.f
+unit_lists = $(or $($(1)_LISTS),$(firstword $(foreach list,$(UNIT_LISTS),$(if $(shell \
+  grep -l -E '^module $(1)\b' $(call syn_list_files,$(list)) 2>/dev/null),$(list)))))
+
+# Units reported inside the kn_top synthesis, as name and the instance whose
+# cells are counted
+kn_slice_path := g_slice[0].u_slice/
+kn_top_UNIT_PREFIXES := kn_slice $(kn_slice_path) \
+  kn_ingress $(kn_slice_path)u_ingress/ kn_tagpipe $(kn_slice_path)u_tagpipe/ \
+  kn_mshr $(kn_slice_path)u_mshr/ kn_mem $(kn_slice_path)u_mem/ \
+  kn_data $(kn_slice_path)u_data/ kn_maint $(kn_slice_path)u_maint/ \
+  kn_dist u_dist/ kn_dist_port u_dist/g_port[0].u_port/ kn_csr u_csr/
+
 # The behavioral RAMs and the macro models are for simulation only, so they are
 # dropped from every synthesis source list, as are files listed twice.
 SYN_SIM_ONLY := rtl/common/kn_ram_1rw.sv rtl/common/kn_ram_1r1w.sv
 syn_list_files = $(shell sed -e 's://.*$$::' $(1) | awk 'NF { print $$1 }')
-syn_sources = $(shell printf '%s\n' $(call syn_list_files,rtl/common_asap7.f $($(1)_LISTS)) \
+syn_sources = $(shell printf '%s\n' $(call syn_list_files,rtl/common_asap7.f $(call unit_lists,$(1))) \
   | awk '!seen[$$0]++' \
   | grep -v -x -F $(addprefix -e ,$(SYN_SIM_ONLY) $(call syn_list_files,rtl/common_asap7_sim.f)))
 syn_module_file = $(shell grep -l -E '^module $(1)\b' $(call syn_sources,$(1)) 2>/dev/null)
@@ -68,14 +87,15 @@ SYN_RUN_REPORTS = $(call syn_reports,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE))
 
 syn-run:
 	@[ -n "$${FLOW_HOME:-}" ] || { echo "FLOW_HOME is not set"; exit 1; }
-	@[ -n "$($(SYN_RUN_UNIT)_LISTS)" ] || { echo "no file list for unit $(SYN_RUN_UNIT)"; exit 1; }
-	@for list in rtl/common_asap7.f $($(SYN_RUN_UNIT)_LISTS); do \
+	@[ -n "$(call unit_lists,$(SYN_RUN_UNIT))" ] || { echo "no file list for unit $(SYN_RUN_UNIT)"; exit 1; }
+	@for list in rtl/common_asap7.f $(call unit_lists,$(SYN_RUN_UNIT)); do \
 	  [ -f $$list ] || { echo "$(SYN_RUN_UNIT): missing file list $$list"; exit 1; }; done
 	mkdir -p $(SYN_BUILD)/$(SYN_RUN_UNIT)
 	$(syn_run) synth
 	$(syn_run) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=kn_synth_timing \
-	  KN_REPORT=$(SYN_RUN_REPORTS)/kn_synth_timing.rpt
-	grep -E '^(cells|area|wns|path|internal)' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt
+	  KN_REPORT=$(SYN_RUN_REPORTS)/kn_synth_timing.rpt \
+	  KN_UNIT_PREFIXES="$($(SYN_RUN_UNIT)_UNIT_PREFIXES)"
+	grep -E '^(cells|area|wns|path|internal|unit)' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt
 ifneq ($(SYN_RUN_LAYOUT),)
 	@cells=$$(awk '/^cells/ { print $$2 }' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt); \
 	[ "$$cells" -le $(PNR_MAX_CELLS) ] || { \
@@ -100,17 +120,52 @@ synth:
 pnr:
 	@$(call syn_each,$(or $(UNIT),$(LAYOUT_UNITS)),layout,1)
 
-# Gate-level check of the layout-size kn_csr netlist from X
-GLS_UNIT := kn_csr
-GLS_NETLIST := $(call syn_results,$(GLS_UNIT),layout)/1_2_yosys.v
+# Gate-level reset check from X of each laid-out unit's layout-size netlist,
+# with the unit's inputs tied off by its wrapper syn/gls/<unit>.sv
+GLS_UNITS ?= kn_csr kn_maint
+GLS_RUN_UNIT ?=
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GLS_MACROS = $(call syn_list_files,rtl/common_asap7_sim.f)
+GLS_DIR = $(SYN_BUILD)/gls
+
+.PHONY: gls-run gls-top
+
+gls-run:
+	@[ -f syn/gls/$(GLS_RUN_UNIT).sv ] || { echo "$(GLS_RUN_UNIT): no wrapper syn/gls/$(GLS_RUN_UNIT).sv"; exit 1; }
+	$(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$(GLS_RUN_UNIT) SYN_RUN_SIZE=layout
+	mkdir -p $(GLS_DIR)
+	iverilog -g2012 -o $(GLS_DIR)/$(GLS_RUN_UNIT).vvp -s kn_gls_tb \
+	  rtl/common/kn_pkg.sv syn/gls/kn_gls_tb.sv syn/gls/$(GLS_RUN_UNIT).sv \
+	  $(call syn_results,$(GLS_RUN_UNIT),layout)/1_2_yosys.v $(GLS_CELLS) $(GLS_MACROS)
+	vvp -n $(GLS_DIR)/$(GLS_RUN_UNIT).vvp | tee $(GLS_DIR)/$(GLS_RUN_UNIT).log
+	grep -q '^GLS PASS' $(GLS_DIR)/$(GLS_RUN_UNIT).log
 
 gls:
-	$(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$(GLS_UNIT) SYN_RUN_SIZE=layout
-	mkdir -p $(SYN_BUILD)/gls
-	iverilog -g2012 -o $(SYN_BUILD)/gls/kn_csr_gls.vvp -s kn_gls_tb \
-	  rtl/common/kn_pkg.sv syn/gls_tb.sv $(GLS_NETLIST) $(GLS_CELLS) $(GLS_MACROS)
-	vvp -n $(SYN_BUILD)/gls/kn_csr_gls.vvp | tee $(SYN_BUILD)/gls/kn_csr_gls.log
-	grep -q '^GLS PASS' $(SYN_BUILD)/gls/kn_csr_gls.log
+	@failed=; for unit in $(GLS_UNITS); do \
+	  $(MAKE) --no-print-directory gls-run GLS_RUN_UNIT=$$unit || failed="$$failed $$unit"; \
+	done; [ -z "$$failed" ] || { echo "gls failed:$$failed"; exit 1; }
+
+# Top-level smoke test on the layout-size kn_top netlist in Verilator with the
+# cell models. The netlist's top is renamed and wrapped in a kn_top with the
+# RTL's parameters and ports, so the testbench instantiates it unchanged; the
+# wrapper stops at elaboration if the testbench asks for another size.
+GLS_TOP_DIR = $(GLS_DIR)/kn_top
+GLS_TOP_NETLIST = $(call syn_results,kn_top,layout)/1_2_yosys.v
+gls_top_checks = $(foreach p,$(LAYOUT_PARAMS),$(firstword $(subst =, ,$(p))) != $(lastword $(subst =, ,$(p))) ||)
+
+gls-top:
+	$(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=kn_top SYN_RUN_SIZE=layout
+	mkdir -p $(GLS_TOP_DIR)
+	sed -E 's/^module kn_top\(/module kn_top_netlist(/' $(GLS_TOP_NETLIST) > $(GLS_TOP_DIR)/kn_top_netlist.v
+	grep -q '^module kn_top_netlist(' $(GLS_TOP_DIR)/kn_top_netlist.v
+	{ echo '// Generated by syn/flow.mk (gls-top) from rtl/top/kn_top.sv: the netlist in the RTL ports'; \
+	  sed -n '/^module kn_top$$/,/^);$$/p' rtl/top/kn_top.sv; \
+	  echo '  if ($(gls_top_checks) 0) begin : g_size'; \
+	  echo '    $$fatal(1, "the kn_top netlist is built for $(LAYOUT_PARAMS)");'; \
+	  echo '  end'; \
+	  echo '  kn_top_netlist u_netlist (.*);'; \
+	  echo 'endmodule'; } > $(GLS_TOP_DIR)/kn_top.sv
+	KN_BUILD=$(GLS_TOP_DIR)/sim KN_GLS_SOURCES="$(GLS_CELLS) $(addprefix $(CURDIR)/,$(GLS_MACROS)) \
+	  $(GLS_TOP_DIR)/kn_top_netlist.v $(GLS_TOP_DIR)/kn_top.sv" \
+	  $(PYTHON) -m pytest -p no:cacheprovider -q -rfE syn/gls_top.py

@@ -50,7 +50,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 
 - Read hits reach 0.799 lines per cycle against 0.95 (`test_read_hits`, kept as an expected failure). A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so the four entries of each slice carry about 0.8 lines per cycle. With eight entries the test measured 1.000, but two data-unit tests then failed (a bank queue overflow under a stream of partial writes, and a merge-wait case that no longer fills the FIFO), so the FIFO stays at four until the bank queue throttle is reworked.
 - Clean-victim miss streaming reaches 0.698 and 0.692 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
-- The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. A new ECC_INJECT write in the one or two cycles between a flip and the register block clearing ARM is lost.
+- The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. The register block no longer loses an ECC_INJECT write that arrives while a flip is applied: it withdraws the armed request for four cycles first (`inject_during_flip` in dv/unit/csr). That relies on a slice dropping an armed request whose level falls before it is applied, and kn_data does not yet: its armed flag stays set when the request is withdrawn, so a write of ARM 0, or a replacing tag request, still lets the old data flip happen (found by reading kn_data, not by a test).
 - `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
 - kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
 - A replay-queue entry waiting for an MSHR is woken by fill and retirement events remembered for three cycles, not by a level as *Protocol models* asks; the directed test passes because a retirement follows every fill, but the wake is not a level.
@@ -63,8 +63,9 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
 - The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
-- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
-- The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
+- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off, and the kn_csr layout predates its split into four modules and has not been run again. kn_dist is laid out as its replicated part kn_dist_port (`make pnr UNIT=kn_dist_port`), which has not run yet. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
+- The full-size `make synth` of kn_top has not finished, so there are no full-size figures for the top, and of the units only kn_csr and kn_maint have been synthesized at the full size (`make synth UNIT=<unit> SIZE=full`, in *Synthesis and layout*). With the slice index a port, the slang front end still copied every instance (sixteen kn_slice modules with all their units), and a `make synth` of that spent 61 minutes reading the design. Hierarchical builds now turn on the front end's instance caching, with which the front end reads the full size with kn_slice and each unit once; a full run with it has not been made. Such a run will also stop at the flow's 4,096-bit memory check on kn_mshr's record table (64 x 74 bits, an unpacked array that the front end infers as a memory), the only inferred memory over the limit when the full size is read, unless the table is declared packed or the run is given `SYNTH_MEMORY_MAX_BITS=4736` as the kn_mshr unit build is.
+- `make gls` checks only kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run: the layout-size kn_top synthesis it needs has not been made. Its parts were tried on their own: Verilator with the cell models ran a kn_csr unit test on the kn_csr netlist, and with the RTL kn_top standing in for the netlist, syn/gls_top.py and the generated wrapper passed the smoke test, and the wrapper stops the build at another size.
 - kn_mshr synthesizes only with `SYNTH_MEMORY_MAX_BITS=4736`, because its 64-entry record table is an unpacked array that Yosys takes for a memory.
 
 ## Layout
@@ -77,7 +78,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 | formal/ | SymbiYosys proofs |
 | model/ | Murphi models of the line protocol (`make model`) |
 | doc/ | the specification in reStructuredText |
-| syn/ | the ASAP7 flow configuration and constraints |
+| syn/ | the ASAP7 flow configuration and constraints, and the gate-level testbenches (`make gls`, `make gls-top`) |
 | sw/ | the register header |
 
 ## Running the checks
