@@ -11,6 +11,7 @@ class MonitorSet:
     line: int
     issue: float
     complete: float = None
+    certain: bool = True
 
 
 @dataclass(eq=False)
@@ -40,6 +41,12 @@ class ExclusiveMonitors:
         event = MonitorSet((port, axid), line, issue)
         self.sets.setdefault(slice_index, []).append(event)
         return event
+
+    def drop(self, event):
+        """An exclusive read whose fill failed sets no monitor."""
+        for events in self.sets.values():
+            if event in events:
+                events.remove(event)
 
     def clear(self, line, issue, certain=True):
         event = MonitorClear(line, issue, certain=certain)
@@ -85,7 +92,7 @@ class ExclusiveMonitors:
                 if other.key != key and other.issue <= complete
                 and (other.complete if other.complete is not None else complete) >= arm.issue
             }
-            if len(newer) >= MONITORS_PER_SLICE:
+            if len(newer) >= MONITORS_PER_SLICE or not arm.certain:
                 maybe_killed = True
             if killed:
                 continue

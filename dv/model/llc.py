@@ -132,6 +132,7 @@ class LlcModel:
         self.read_errors = {}
         self.write_errors = {}
         self.poison = {}
+        self.tag_errors = set()
         self.corrected = 0
         self.installs = {}
         self.installed_lines = {}
@@ -162,6 +163,20 @@ class LlcModel:
             self.poison.setdefault(addr >> LINE_SHIFT, set()).add(granule)
         else:
             raise ValueError("SECDED sees one or two flipped bits")
+
+    def inject_tag_error(self, addr):
+        """A double-bit tag error waits in the set of `addr`: its next lookup gets SLVERR."""
+        self.tag_errors.add(self._set_key(addr >> LINE_SHIFT))
+
+    def clear_tag_errors(self):
+        self.tag_errors.clear()
+
+    def _set_key(self, line):
+        addr = line << LINE_SHIFT
+        return self.cfg.slice_of(addr), self.cfg.set_of(addr)
+
+    def _tag_error(self, line):
+        return bool(self.tag_errors) and self._set_key(line) in self.tag_errors
 
     # Cache presence
 
@@ -236,6 +251,8 @@ class LlcModel:
         if txn.exclusive and Resp.OKAY in options:
             options.discard(Resp.OKAY)
             options.add(Resp.EXOKAY)
+        if self._tag_error(line):
+            options.add(Resp.SLVERR)
         return options
 
     def r(self, port, rid, data, resp, last, time):
@@ -281,6 +298,18 @@ class LlcModel:
                 self.prune()
             if txn.monitor is not None:
                 txn.monitor.complete = time
+                self._exclusive_read_done(txn)
+
+    def _exclusive_read_done(self, txn):
+        """A failed fill sets no monitor; after any other error the monitor is open."""
+        resp = txn.responses[0]
+        if resp == Resp.EXOKAY:
+            return
+        line = txn.beats[0].line
+        if resp in (Resp.SLVERR, Resp.DECERR) and self.read_errors.get(line) == resp:
+            self.monitors.drop(txn.monitor)
+        else:
+            txn.monitor.certain = False
 
     def _check_read(self, line, mask, image, issue, sample, what, exclude=None):
         if self.store.ready(line, mask, sample, exclude):
@@ -376,6 +405,13 @@ class LlcModel:
 
     def _write_options(self, txn, piece):
         """(response, performed) pairs a write line request may end with."""
+        line, mask = piece.line, piece.mask
+        options = self._write_options_untagged(txn, piece)
+        if self._tag_error(line) and (Resp.SLVERR, False) not in options:
+            options.append((Resp.SLVERR, False))
+        return options
+
+    def _write_options_untagged(self, txn, piece):
         line, mask = piece.line, piece.mask
         if txn.exclusive:
             may_pass, may_fail = self.monitors.outcomes(
@@ -478,6 +514,8 @@ class LlcModel:
         mask = record.mask
         poisoned = self.poison.get(line, set())
         options = set()
+        if self._tag_error(line):
+            options.add(Resp.SLVERR)
         if any(mask & granule_mask(g) for g in poisoned):
             options.add(Resp.SLVERR)
         elif line in self.read_errors:
@@ -492,7 +530,10 @@ class LlcModel:
         if resp != Resp.OKAY:
             self._expect(what, resp, options, buser, 0)
             self.store.settle(record, applied=False)
+            if piece.clear in self.monitors.clears.get(line, ()):
+                self.monitors.clears[line].remove(piece.clear)
             return
+        piece.clear.certain = True
         nbytes, operand, compare = alu.operands(txn.op, txn.req.addr, txn.req.size, txn.wbeats[0][0])
         if buser >> (nbytes * 8):
             raise ModelError(f"{what}: BUSER {buser:#x} is wider than the {nbytes}-byte operand")
@@ -592,6 +633,7 @@ class LlcModel:
             self.store.reset_line(line, memory_line(line << LINE_SHIFT))
         self.monitors = ExclusiveMonitors(self.cfg.slice_of)
         self.poison.clear()
+        self.tag_errors.clear()
         self.installs.clear()
         self.installed_lines.clear()
         self.lookups.clear()

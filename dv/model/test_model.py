@@ -460,6 +460,55 @@ def test_monitors_are_per_slice_and_key():
     m.finish()
 
 
+def test_exclusive_read_with_failed_fill_sets_no_monitor():
+    m = LlcModel(SMALL)
+    m.inject_read_error(0x500, Resp.SLVERR)
+    read(m, 0, 0, 5, 0x500, lock=1)
+    beat(m, 90, 0, 5, 0, Resp.SLVERR)
+    m.clear_memory_errors()
+    write(m, 91, 0, 5, 0x500, line_bytes(0x42), lock=1)
+    with pytest.raises(ModelError):
+        m.b(0, 5, Resp.EXOKAY, time=95)
+
+
+def test_exclusive_read_with_failed_fill_then_write_fails():
+    m = LlcModel(SMALL)
+    m.inject_read_error(0x500, Resp.DECERR)
+    read(m, 0, 0, 5, 0x500, lock=1)
+    beat(m, 90, 0, 5, 0, Resp.DECERR)
+    m.clear_memory_errors()
+    write(m, 91, 0, 5, 0x500, line_bytes(0x42), lock=1)
+    m.b(0, 5, Resp.OKAY, time=95)
+    read(m, 96, 1, 0, 0x500)
+    beat(m, 99, 1, 0, initial_line(1, 0x14))
+    m.finish()
+
+
+def test_exclusive_read_refused_for_a_poisoned_line_leaves_the_monitor_open():
+    for resp in (Resp.OKAY, Resp.EXOKAY):
+        m = LlcModel(SMALL)
+        write(m, 0, 0, 1, 0x500, line_bytes(7))
+        m.b(0, 1, Resp.OKAY, time=2)
+        m.inject_ecc(0x500, 3, bits=2)
+        read(m, 3, 0, 5, 0x500, lock=1)
+        beat(m, 6, 0, 5, 0, Resp.SLVERR)
+        write(m, 7, 0, 5, 0x500, line_bytes(0x42), lock=1)
+        m.b(0, 5, resp, time=9)
+
+
+def test_failed_atomic_clears_no_monitor():
+    m = LlcModel(SMALL)
+    read(m, 0, 0, 5, 0x500, lock=1)
+    beat(m, 3, 0, 5, initial_line(1, 0x14), Resp.EXOKAY)
+    m.inject_read_error(0x500, Resp.SLVERR)
+    write(m, 4, 1, 2, 0x508, line_bytes(0), size=3, usr=user(atomic=AtomicOp.ADD))
+    m.b(1, 2, Resp.SLVERR, buser=0, time=8)
+    m.clear_memory_errors()
+    write(m, 9, 0, 5, 0x500, line_bytes(0x42), lock=1)
+    with pytest.raises(ModelError):
+        m.b(0, 5, Resp.OKAY, time=12)
+
+
 # Atomics
 
 
@@ -651,6 +700,31 @@ def test_write_errors_make_the_line_uncertain():
     m.inject_write_error(0xA00)
     read(m, 4, 0, 1, 0xA00)
     beat(m, 9, 0, 1, initial_line(1, 0x28))
+
+
+def test_tag_error_allows_slverr_and_drops_the_write():
+    m = LlcModel(SMALL)
+    write(m, 0, 0, 1, 0xA00, line_bytes(5))
+    m.b(0, 1, Resp.OKAY, time=3)
+    m.inject_tag_error(0xA00)
+    write(m, 4, 0, 1, 0xA00, line_bytes(6))
+    m.b(0, 1, Resp.SLVERR, time=8)
+    read(m, 9, 0, 1, 0xA00)
+    beat(m, 12, 0, 1, 0, Resp.SLVERR)
+    m.clear_tag_errors()
+    read(m, 13, 0, 1, 0xA00)
+    with pytest.raises(ModelError):
+        beat(m, 16, 0, 1, 0, Resp.SLVERR)
+    m = LlcModel(SMALL)
+    write(m, 0, 0, 1, 0xA00, line_bytes(5))
+    m.b(0, 1, Resp.OKAY, time=3)
+    m.inject_tag_error(0xA00)
+    write(m, 4, 0, 1, 0xA00, line_bytes(6))
+    m.b(0, 1, Resp.SLVERR, time=8)
+    m.clear_tag_errors()
+    read(m, 9, 0, 1, 0xA00)
+    with pytest.raises(ModelError):
+        beat(m, 12, 0, 1, line_bytes(6))
 
 
 # Reset and memory compare
