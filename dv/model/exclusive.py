@@ -35,6 +35,7 @@ class ExclusiveMonitors:
         self.slice_of = slice_of
         self.sets = {}
         self.clears = {}
+        self.dropped = []
 
     def read(self, port, axid, line, issue):
         slice_index = self.slice_of(line << 6)
@@ -47,6 +48,16 @@ class ExclusiveMonitors:
         for events in self.sets.values():
             if event in events:
                 events.remove(event)
+                self.dropped.append(event)
+
+    def history(self, port, axid, line):
+        """The monitor events of a key and line, for error messages."""
+        sets = [f"set {e.issue}-{e.complete}{'' if e.certain else '?'}"
+                for e in self.sets.get(self.slice_of(line << 6), []) if e.key == (port, axid) and e.line == line]
+        dropped = [f"failed fill {e.issue}-{e.complete}" for e in self.dropped
+                   if e.key == (port, axid) and e.line == line]
+        clears = [f"clear {c.issue}-{c.complete}{'' if c.certain else '?'}" for c in self.clears.get(line, [])]
+        return ", ".join(sets + dropped + clears[-6:]) or "none"
 
     def clear(self, line, issue, certain=True):
         event = MonitorClear(line, issue, certain=certain)

@@ -479,6 +479,10 @@ class LlcModel:
         per_piece = [self._write_options(txn, piece) for piece in txn.pieces]
         combos = list(product(*per_piece))
         allowed = {worst([o[0] for o in combo]) for combo in combos} if combos else {Resp.OKAY}
+        if txn.exclusive and resp not in allowed:
+            line = txn.pieces[0].line
+            what += (f" (issued {txn.issue}, monitor history of line {line << LINE_SHIFT:#x}: "
+                     f"{self.monitors.history(txn.port, txn.axid, line)})")
         self._expect(what, resp, allowed, buser, 0)
         combos = [combo for combo in combos if worst([o[0] for o in combo]) == resp]
         for index, piece in enumerate(txn.pieces):
