@@ -39,6 +39,15 @@ class Watchdog(Exception):
     pass
 
 
+class CoveredQuota(QuotaChecker):
+    """The quota checks, sampling the misses-at-quota cover point on the way."""
+
+    def occupancy(self, slice_index, partition, value, what="occupancy"):
+        if value and value >= self.quota[partition]:
+            coverage.sample_hazard("14_misses_at_quota")
+        super().occupancy(slice_index, partition, value, what)
+
+
 class KnTb:
     def __init__(self, dut, seed=None, timing=None, stall_limit=4000, masters="raw"):
         self.dut = dut
@@ -47,7 +56,8 @@ class KnTb:
         self.rng = random.Random(self.seed)
         self.period = get_sim_steps(CLOCK_NS, "ns")
         self.model = LlcModel(self.cfg, self.seed)
-        self.quota = QuotaChecker(self.cfg, self.model)
+        self.quota = CoveredQuota(self.cfg, self.model)
+        self.observer = coverage.Observer(self.cfg)
         self.stall_limit = stall_limit
         self.errors = []
         self.last_progress = 0
@@ -85,7 +95,7 @@ class KnTb:
 
         apb = Apb4Bus.from_prefix(dut, "apb")
         self.apb = ApbMaster(apb, dut.clk, timeout_max=20 * self.cfg.num_sets + 10000, seednum=self.seed)
-        self.regs = Regs(self.apb)
+        self.regs = Regs(self.apb, on_maintenance=self._maintenance_started)
 
         # The bus models log every transfer at INFO, which slows long runs down
         for name in [f"s{i}_axi" for i in range(self.cfg.num_ports)] + [
@@ -113,6 +123,8 @@ class KnTb:
         self.dut.rst_n.value = 0
         await self.cycles(cycles)
         self.model.reset(self.memory_line)
+        self.observer = coverage.Observer(self.cfg)
+        self.regs.reset()
         for port in self.ports:
             port.flush()
         for checker in self.mem_checkers:
@@ -205,6 +217,8 @@ class KnTb:
             vectors = {name: int(handle.value) for name, handle in fire.items()}
             if any(vectors.values()):
                 self.last_progress = now
+            if now % 4096 == 0:
+                self.observer.prune(now)
             # A completed APB access is progress too: a maintenance walk of
             # every line can run for thousands of cycles with no AXI handshake
             # while the test polls STATUS
@@ -236,9 +250,12 @@ class KnTb:
                        burst=int(sig["arburst"].value), lock=int(sig["arlock"].value),
                        user=int(sig["aruser"].value), axid=int(sig["arid"].value))
             req["slice"] = self.cfg.slice_of(req["addr"])
-            model.ar(port, req["axid"], req["addr"], req["length"], req["size"], req["burst"],
-                     req["lock"], req["user"], time=now)
+            req["slices"] = coverage.burst_slices(req, self.cfg.slice_of)
+            txn = model.ar(port, req["axid"], req["addr"], req["length"], req["size"], req["burst"],
+                           req["lock"], req["user"], time=now)
             coverage.sample_request(req)
+            self.observer.request(txn, False, now,
+                                  r_stall=bool(self.ports and self.ports[port].r_stall))
             coverage.sample_same_id_depth(len(model.ports[port].reads.get(req["axid"], ())))
             if self.log is not None:
                 self.log["ar"].append((now, port))
@@ -251,15 +268,21 @@ class KnTb:
                        burst=int(sig["awburst"].value), lock=int(sig["awlock"].value),
                        user=int(sig["awuser"].value), axid=int(sig["awid"].value))
             req["slice"] = self.cfg.slice_of(req["addr"])
-            model.aw(port, req["axid"], req["addr"], req["length"], req["size"], req["burst"],
-                     req["lock"], req["user"], time=now)
+            req["slices"] = coverage.burst_slices(req, self.cfg.slice_of)
+            txn = model.aw(port, req["axid"], req["addr"], req["length"], req["size"], req["burst"],
+                           req["lock"], req["user"], time=now)
             coverage.sample_request(req)
+            self.observer.request(txn, True, now)
             if self.ports:
                 self.ports[port].on_aw(req["axid"], now)
         for port in self._ports_of(vectors["s_w"]):
             sig = self.s_sig[port]
+            waiting = model.ports[port].awaiting_data
+            txn = waiting[0] if waiting else None
             model.w(port, int(sig["wdata"].value), int(sig["wstrb"].value),
                     int(sig["wlast"].value), time=now)
+            if txn is not None and txn.data_time == now:
+                self.observer.write_data(txn, now)
         for port in self._ports_of(vectors["s_r"]):
             sig = self.s_sig[port]
             rid = int(sig["rid"].value)
@@ -271,7 +294,11 @@ class KnTb:
                 self.log["r"].append((now, port))
             if self.ports:
                 self.ports[port].on_r(rid, data, resp, last, now)
+            queue = model.ports[port].reads.get(rid)
+            txn = queue[0] if queue else None
             model.r(port, rid, data, resp, last, time=now)
+            if last and txn is not None:
+                self.observer.read_done(txn, now)
         for port in self._ports_of(vectors["s_b"]):
             sig = self.s_sig[port]
             bid = int(sig["bid"].value)
@@ -282,42 +309,62 @@ class KnTb:
                 self.log["b"].append((now, port))
             if self.ports:
                 self.ports[port].on_b(bid, resp, buser, now)
+            queue = model.ports[port].writes.get(bid)
+            txn = queue[0] if queue else None
             model.b(port, bid, resp, buser, time=now)
+            if txn is not None:
+                self.observer.write_done(txn, resp, buser, now)
 
     def _sample_memory(self, vectors, now):
         for index in self._ports_of(vectors["m_ar"]):
             sig = self.m_sig[index]
             axid = int(sig["arid"].value)
-            self.mem_checkers[index].ar(axid, int(sig["araddr"].value), int(sig["arlen"].value),
+            addr = int(sig["araddr"].value)
+            self.mem_checkers[index].ar(axid, addr, int(sig["arlen"].value),
                                         int(sig["arsize"].value), int(sig["arburst"].value))
             self.mem_reads[(index, axid)] = now
+            self.observer.mem_ar(index, addr, now)
         for index in self._ports_of(vectors["m_r"]):
             sig = self.m_sig[index]
             axid = int(sig["rid"].value)
+            addr = self.mem_checkers[index].reads.get(axid)
             self.mem_checkers[index].r(axid)
             coverage.sample_memory_read(int(sig["rresp"].value))
+            self.observer.mem_r(index, addr, int(sig["rresp"].value), now)
             start = self.mem_reads.pop((index, axid), None)
             if start is not None:
                 self.mem_latency["read"].append(now - start)
         for index in self._ports_of(vectors["m_aw"]):
             sig = self.m_sig[index]
-            self.mem_checkers[index].aw(int(sig["awid"].value), int(sig["awaddr"].value),
+            addr = int(sig["awaddr"].value)
+            self.mem_checkers[index].aw(int(sig["awid"].value), addr,
                                         int(sig["awlen"].value), int(sig["awsize"].value),
                                         int(sig["awburst"].value))
+            self.observer.mem_aw(index, addr, now)
         for index in self._ports_of(vectors["m_w"]):
             sig = self.m_sig[index]
             if not int(sig["wlast"].value):
                 raise ModelError(f"memory port {index}: WLAST low on a single-beat write")
             coverage.sample_memory_strobes(int(sig["wstrb"].value))
+            self.observer.mem_w(index, int(sig["wstrb"].value), now)
         for index in self._ports_of(vectors["m_b"]):
             sig = self.m_sig[index]
-            self.mem_checkers[index].b(int(sig["bid"].value))
+            axid = int(sig["bid"].value)
+            addr = self.mem_checkers[index].writes.get(axid)
+            self.mem_checkers[index].b(axid)
             coverage.sample_memory_write(int(sig["bresp"].value))
+            self.observer.mem_b(index, addr, now)
 
     def start_log(self):
         """Record the cycle of every AR, last R beat and B from now on."""
         self.log = {"ar": [], "r": [], "b": []}
         return self.log
+
+    def _maintenance_started(self, op, scope):
+        outstanding = bool(self.model.outstanding())
+        coverage.sample_maintenance(op, scope, outstanding)
+        if self.observer.mem_write:
+            coverage.sample_hazard("10_clean_with_memory_writes_outstanding")
 
     # Watchdog
 
@@ -404,7 +451,7 @@ class KnTb:
 
     def save(self):
         self.build_dir.mkdir(parents=True, exist_ok=True)
-        cover = coverage.report(self.build_dir / f"coverage_{self.test_name}.yml")
+        cover = coverage.report(self.build_dir / f"coverage_{self.test_name}_seed{self.seed}.yml")
         if self.figures:
             (self.build_dir / "figures.json").write_text(json.dumps(self.figures, indent=2) + "\n")
         self.checks["coverage"] = cover

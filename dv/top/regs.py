@@ -3,6 +3,8 @@
 import re
 from pathlib import Path
 
+from . import coverage
+
 HEADER = Path(__file__).resolve().parents[2] / "sw" / "kn_llc_regs.h"
 
 _DEFINE = re.compile(r"^\s*#define\s+(KN_\w+)\s+(0x[0-9A-Fa-f]+|\d+)u?\s*(?:/\*.*\*/)?\s*$")
@@ -28,9 +30,15 @@ def parse_header(path=HEADER):
 class Regs:
     """Named register reads and writes through a cocotbext-apb master."""
 
-    def __init__(self, apb, header=HEADER):
+    def __init__(self, apb, header=HEADER, on_maintenance=None):
         self.apb = apb
         self.defs = parse_header(header)
+        self.on_maintenance = on_maintenance
+        self.reset()
+
+    def reset(self):
+        """The block was reset: forget the shadow of WAY_POWER."""
+        self.way_power = self.defs["KN_WAY_POWER_MASK_MASK"]
 
     def offset(self, name, index=None):
         base = self.defs[f"KN_{name}_OFFSET"]
@@ -54,10 +62,22 @@ class Regs:
 
     async def read(self, name, index=None, error_expected=False):
         data = await self.apb.read(self.offset(name, index), error_expected=error_expected)
-        return int.from_bytes(data, "little") if isinstance(data, (bytes, bytearray)) else int(data)
+        value = int.from_bytes(data, "little") if isinstance(data, (bytes, bytearray)) else int(data)
+        if name == "ERR_LOG_INFO" and self.field(name, "VALID", value):
+            kind = self.field(name, "KIND", value)
+            if kind < len(coverage.ECC_LOG_KINDS):
+                coverage.sample_error_log(kind, self.field(name, "SCRUB", value))
+        return value
 
     async def write(self, name, value, index=None, error_expected=False):
         await self.apb.write(self.offset(name, index), value, error_expected=error_expected)
+        if error_expected:
+            return
+        if name == "WAY_POWER":
+            coverage.sample_power(self.way_power, value & self.defs["KN_WAY_POWER_MASK_MASK"])
+            self.way_power = value & self.defs["KN_WAY_POWER_MASK_MASK"]
+        elif name == "PART_REGULATOR" and self.field(name, "ENABLE", value):
+            coverage.sample_regulator("enabled")
 
     async def write_fields(self, name, index=None, **fields):
         await self.write(name, self.make(name, **fields), index)
@@ -71,6 +91,8 @@ class Regs:
         await self.write("MAINT_BASE_LO", base & 0xFFFFFFC0)
         await self.write("MAINT_BASE_HI", (base >> 32) & 0xFFFF)
         await self.write("MAINT_SIZE", lines)
+        if self.on_maintenance is not None:
+            self.on_maintenance(op, scope)
         await self.write("MAINT_CMD", self.make(
             "MAINT_CMD", op=op, scope=scope, partition=partition, start=1))
         for _ in range(timeout):
