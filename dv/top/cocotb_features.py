@@ -3,6 +3,7 @@
 import cocotb
 
 from model import AtomicOp, Burst, Resp, user
+from top import coverage
 from top.cocotb_corner import _evict_set
 from top.cocotb_random import backpressure, hot_lines, random_traffic
 from top.env import KnTb
@@ -527,6 +528,8 @@ async def tag_double_pending(dut):
     for item in pending:
         await item.wait()
         assert item.resp[0] == Resp.OKAY
+    coverage.sample_ecc("tag_double_pending_way")
+    coverage.sample_hazard("11_tag_error_pending_way")
     await tb.finish()
 
 
