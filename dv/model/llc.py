@@ -195,10 +195,13 @@ class LlcModel:
                 may, fetch = user.stash and user.hint != Hint.NO_ALLOCATE, not full
             else:
                 may, fetch = user.hint != Hint.NO_ALLOCATE, not full
-        if may and not (fetch and line in self.read_errors):
-            self.installs.setdefault(line, []).append(txn.issue)
+        if may:
+            # A miss forwarded from a write-back entry allocates even while memory fails
+            # the line, so the quota bound counts the line either way
             key = (self.cfg.slice_of(line << LINE_SHIFT), user.partition)
             self.installed_lines.setdefault(key, set()).add(line)
+        if may and not (fetch and line in self.read_errors):
+            self.installs.setdefault(line, []).append(txn.issue)
 
     def could_be_cached(self, line, time):
         return any(t <= time for t in self.installs.get(line, []))
