@@ -257,6 +257,7 @@ class Observer:
         self.failed_fills = {}      # line -> requesters of a failing fill
         self.last_request = {}      # line -> True when the last request was a no-allocate read
         self.port_reads = {}        # port -> {id(txn): (slices, lines)}
+        self.max_write_wait = {}    # slice -> most memory AWs waiting for W at once
 
     # Requests
 
@@ -307,14 +308,6 @@ class Observer:
                 if last is not None and last[0] != txn.port and now - last[1] <= self.SAME_LINE_WINDOW:
                     sample_hazard("4_exclusive_writes_two_ports")
                 self.excl_writes[line] = (txn.port, now)
-            if slice_index in self.mem_write_wait and len(self.mem_write_wait[slice_index]) >= 32:
-                sample_replay("write_back_buffer_full")
-            tracked = sum(1 for l in self.mem_write if self.cfg.slice_of(l << LINE_SHIFT) == slice_index)
-            if tracked >= 64:
-                sample_replay("write_tracking_full")
-            reads = sum(1 for l in self.mem_read if self.cfg.slice_of(l << LINE_SHIFT) == slice_index)
-            if reads >= 64 and not reading:
-                sample_replay("mshr_table_full")
         self.pieces[id(txn)] = states
         if not write:
             reads = self.port_reads.setdefault(txn.port, {})
@@ -442,6 +435,14 @@ class Observer:
         self.mem_read[line] = (now, requester)
         self.last_ar[line] = now
         self.joined[line] = 0
+        # Every MSHR busy while a request of the slice still waits for a line of its own
+        reads = [l for l in self.mem_read if self.cfg.slice_of(l << LINE_SHIFT) == slice_index]
+        if len(reads) >= 64:
+            for states in self.pieces.values():
+                if any(self.cfg.slice_of(state["line"] << LINE_SHIFT) == slice_index
+                       and state["line"] not in self.mem_read for state in states):
+                    sample_replay("mshr_table_full")
+                    break
 
     def mem_r(self, slice_index, addr, resp, now):
         line = addr >> LINE_SHIFT
@@ -461,6 +462,14 @@ class Observer:
         self.mem_write_lines.setdefault(slice_index, []).append(line)
         self.mem_write_wait.setdefault(slice_index, set()).add(line)
         self._pair(slice_index, now)
+        # The write-back buffer holds a write until its W is accepted, the tracking table until B
+        waiting = len(self.mem_write_wait[slice_index])
+        self.max_write_wait[slice_index] = max(self.max_write_wait.get(slice_index, 0), waiting)
+        if waiting >= 32:
+            sample_replay("write_back_buffer_full")
+        tracked = sum(1 for l in self.mem_write if self.cfg.slice_of(l << LINE_SHIFT) == slice_index)
+        if tracked >= 64:
+            sample_replay("write_tracking_full")
 
     def mem_w(self, slice_index, strb, now):
         # AW and W of one memory write may come in either order; W follows AW order
