@@ -26,7 +26,9 @@ The Python side lives in ``dv/top``:
    * - ``regs.py``
      - register access by header name, offsets and fields parsed from ``sw/kn_llc_regs.h``
    * - ``coverage.py``
-     - cocotb-coverage cover points
+     - cocotb-coverage cover points and the observer that infers the line-level ones from port and memory traffic
+   * - ``cover_report.py``
+     - merges the cover databases of a run and lists every bin with its hits (see Cover points)
    * - ``runner.py``
      - builds ``kn_tb_top`` from ``rtl/kn_top.f``, ``rtl/kn_checkers.f`` and the wrapper through ``dv/kn_sim.py``
    * - ``cocotb_*.py``, ``test_*.py``
@@ -113,6 +115,8 @@ Outcomes
      - the old value in BUSER is checked like a read sample at the B; the new value is the ALU result of that old value and becomes a write
    * - exclusive read in one line
      - EXOKAY on every beat; sets the monitor of (port, ARID) in the line's slice
+   * - exclusive read whose fill fails
+     - the memory's response; no monitor is set. After any other error response the monitor may or may not be set
    * - exclusive write
      - EXOKAY and written, or OKAY and not written; the monitor history decides which outcomes are allowed, and an outcome that depends on the order of overlapping requests allows both
    * - exclusive access across two lines
@@ -125,6 +129,8 @@ Outcomes
      - the memory's response for reads, atomics and fetching partial writes of a line that is certainly missing; the writes are dropped; either outcome once the line could be cached
    * - memory write error on a line
      - OKAY at the port; every value ever written to the line stays allowed
+   * - double-bit tag error injected in a set (``inject_tag_error``)
+     - any lookup of the set may get SLVERR, and a write or atomic that gets it is not performed and clears no monitor. The test then names the line that was lost with its way
    * - reset
      - every transaction in flight is abandoned and the model restarts from the memories' content
    * - invalidation and eviction of an uncorrectable granule
@@ -288,60 +294,155 @@ Test names are the pytest functions in ``dv/top``. Each runs one cocotb test of 
    * - ``test_power_down_under_traffic``
      - layout
      - ways powered down and up during random traffic, POWER_DONE
+   * - ``test_exclusive_read_sets_monitor``
+     - layout
+     - in every slice, an exclusive read that misses and one that hits set the monitor, the pair passes and the passing write clears it
+   * - ``test_exclusive_read_failed_fill_sets_no_monitor``
+     - layout
+     - an exclusive read whose fill gets SLVERR or DECERR, then an exclusive write on its ID: OKAY, nothing written
+   * - ``test_exclusive_cleared_by_performed_access``
+     - layout
+     - monitors of two ports and two IDs on one line, then a write, an atomic, a stash, a write-around or a passing exclusive write, on a line that misses and on one that hits: every monitor is cleared
+   * - ``test_exclusive_failed_write_clears_nothing``
+     - layout
+     - exclusive writes without a monitor (another port, another ID) fail and leave the monitor of the pair
+   * - ``test_exclusive_tag_rejected_write_clears_nothing``
+     - layout
+     - a write rejected with SLVERR for a double-bit tag error in its set leaves the monitor, and the way with the error is lost
+   * - ``test_exclusive_write_merged_into_failed_fill_clears_nothing``
+     - layout
+     - a monitored line is cleaned out, a read miss of it gets a failing fill and a partial write joins that miss: the write gets SLVERR and the pair still passes
+   * - ``test_exclusive_least_recently_set_replaced``
+     - layout
+     - 64 monitors in a slice, the first set again, then a 65th: only the least recently set one is lost
+   * - ``test_exclusive_pair_in_two_slices``
+     - layout
+     - one (port, ID) holds a monitor in every slice and each exclusive write passes, in both orders
+   * - ``test_power_way_down_up_every_port``
+     - layout
+     - every port streams reads and writes while ways go down and up in six steps (several ways per write, down and up in one write), POWER_BUSY, POWER_DONE and WAY_POWER checked, slice occupancy within the powered ways, every line read back after the last step
+   * - ``test_tag_double_pending_then_read``
+     - layout
+     - a double-bit tag error on a pending way with partial writes merged from both ports, then three reads of the line after the fill
+   * - ``test_all_features_layout[11-13]``, ``test_all_features_full``
+     - layout, full
+     - the all-feature random test (see Invariants)
 
 Invariants
 ==========
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 45 55
 
    * - invariant
-     - where it is checked
+     - where and how it is checked
    * - every read returns a value the specification allows for each byte
      - model, every R beat of every test
    * - responses leave in request order per AXI ID, none lost or duplicated
      - model, every R and B; ``finish`` fails on anything outstanding
-   * - a line lives in one slice, and after a full clean memory equals the model
-     - memory-port checker on every memory request; memory compare at the end of every test
+   * - a line lives in one slice
+     - memory-port checker: every memory request of slice s is for a line that hashes to s
+   * - a line lives in at most one way, and occupancy equals the tag contents
+     - probe count at every quiet point of the all-feature test (below)
+   * - after a full clean memory equals the model
+     - clean of all lines and memory compare at the end of every test (a clean-and-invalidate of all lines in the all-feature test)
+   * - lines of a clean's scope that nothing wrote since it started are in memory when it completes
+     - the all-feature test, after every clean and clean-and-invalidate under traffic
    * - at most one memory transaction per line, single-beat whole-line transfers
      - memory-port checker
    * - occupancy never exceeds the quota after an allocation, and never exceeds what the partition could have allocated
-     - ``QuotaChecker`` in the partition tests
+     - ``QuotaChecker`` in the partition tests, after every maintenance command and at every quiet point of the all-feature test
+   * - the slice holds no more lines than its powered ways, and stash occupancy stays within occupancy
+     - the all-feature test and ``test_power_way_down_up_every_port``
+   * - an invalidate leaves its scope empty
+     - the all-feature test reads MON_OCCUPANCY of the partition (partition scope) or of every partition (all) after it
    * - no port accepts anything before initialization ends, and initialization ends in time
      - ``test_first_cycle_after_reset``
    * - progress
      - watchdog in every test
 
-Occupancy against the tag contents cannot be seen from the ports. It belongs to the bound checkers.
+Tags cannot be read from the ports, so we count them with reads. At a quiet point (every request answered, no command or power change running) the test reads MON_OCCUPANCY of all 64 partitions of each slice and adds them up. It then reads every line that any request could have left in the cache once, from an I/O port with the no-allocate hint and partition 63, which no other request uses. Such a read changes no line (no allocation, no RRPV update, no stash bit cleared) and is counted in partition 63 as a hit or a miss. The hits of each slice must equal the sum of its occupancy counters, and hits plus misses must equal the probes sent to it. A line held in two ways counts twice in occupancy but hits once, a counter that lost an update differs from the hits, and a valid line that no request could have allocated adds occupancy that no probe finds. After the final clean-and-invalidate of all lines, every occupancy counter must read 0.
+
+All-feature random test
+-----------------------
+
+``test_all_features_layout`` (seeds 11, 12 and 13, 1,000 operations in three phases each) and ``test_all_features_full`` (seed 21, 6,000 operations in six phases, ``make test-full``) run ``cocotb_allfeature.py``. Every port runs its own stream at once, with up to 32 requests in flight: reads and writes of every legal burst shape with random strobes, about 6% of shapes that the ports answer themselves, stash hints on full and partial lines (honoured on I/O ports and ignored on core ports), atomics of every operation and operand size with 12% malformed ones and 20% with the no-allocate hint, a SWAP followed by a CAS of the stored value, and exclusive pairs on their own IDs, sometimes spanning two lines and mostly on three lines per slice so that pairs of both ports meet. Every request carries one of the four hints. Each pool line has a home partition (0 to 3) that every request to it carries, and pool lines lie at least eight lines apart, so each line is allocated by one partition and the scope of a partition command is known exactly. The run starts by sending every shape that the ports answer themselves and every kind of malformed atomic once.
+
+In each phase the memories get new latencies and the ports and memories random backpressure on every channel, two lines of each slice answer reads with SLVERR or DECERR and two answer writes with an error, and the scrubber runs in every other phase. One phase fills the MSHR table of a slice with 96 read misses at a memory latency of 300 cycles, followed by a failing fill with a dozen requests joined to it and one more request sent as the fill returns. Another fills the write-back buffer and the write tracking with dirty evictions while the memory holds W for 400 cycles and then answers B after 300. Meanwhile a controller works the registers every 50 to 250 cycles, taking these events in random order: a clean or clean-and-invalidate (every operation and scope in turn) followed by the scope check and an occupancy sample, a way-mask or quota change of a traffic partition, a way power-down or power-up, an occupancy sample, a regulator window that checks BURST + RATE x (T / 256 + 1) + 16 against MON_MISSES, and an INTERNAL_SHARE change. The middle phase ends with a reset at a random point of its traffic instead.
+
+After each phase the test waits for every response and the power change, clears the memory errors and checks the quotas and the probe count. It then runs an invalidate with nothing in flight, by range, partition or all in turn, after which the model takes the memories' content for the lines of the scope, and two ECC steps. ECC flips are armed only with the traffic stopped, because a flip goes into the next write of the slice, which under traffic could be any line. Each step writes a fresh line that takes the flip and checks the outcome: a corrected data error, a double-bit data error read, used by an atomic, partly written and then healed, a corrected tag error, a double-bit tag error in another way (SLVERR until the way is invalidated, line lost), a double-bit data error cleaned out of the cache (memory keeps the old granule), a single-bit error that the scrubber finds, and last a double-bit tag error in a pending way (repaired, every request OKAY, the line still there). The error log is emptied before and after each step. The run ends with the quota and probe checks, a clean-and-invalidate of all lines, the memory compare and every occupancy counter at 0.
 
 Cover points
 ============
 
-The bus monitor samples these for every request and response. Each test writes its database to ``build/<test>/coverage_<test>.yml`` and its percentages to ``build/<test>/checks.json``.
+The cover points are cocotb-coverage points sampled in every top-level test. Each test writes its database to ``build/<test>/coverage_<test>_seed<seed>.yml`` and its percentages to ``build/<test>/checks.json``. ``python3 dv/top/cover_report.py <folder or files>`` merges every ``coverage_*.yml`` it finds, prints each cover point with the hits of every bin, and exits with 1 when any bin has no hit (2 when it finds no database). ``--out merged.yml`` also writes the merged counts. The port and slice bins follow the build that ran, so a layout run is not charged for ports it does not have.
+
+The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 28 36 36
 
    * - cover point
      - bins
-   * - ``top.request.kind``, ``.length``, ``.size``, ``.burst``
-     - read and write; 1 to 4 beats and longer; AxSIZE 0 to 6; FIXED, INCR, WRAP
-   * - ``top.request.shape``
-     - cross of burst, length and size
-   * - ``top.request.unaligned``, ``.line_requests``
-     - start aligned or not; 0 (answered at the port) to 4 line requests
-   * - ``top.request.port``, ``.slice``
-     - every port, every slice
-   * - ``top.request.hint``, ``.exclusive``, ``.stash``, ``.atomic``
-     - the four hints; locked or not; stash or not; every atomic opcode including malformed ones
+     - observed
+   * - ``top.request.kind``, ``.length``, ``.size``, ``.burst``, ``.shape``
+     - read and write; 1 to 4 beats and longer; AxSIZE 0 to 6; FIXED, INCR, WRAP; their cross
+     - AR and AW handshakes
+   * - ``top.request.unaligned``, ``.line_requests``, ``.wrap_revisits_line``, ``.slices``
+     - aligned or not; 0 (answered at the port) to 4 line requests; a WRAP burst that visits one line twice; 1 or 2 slices in a burst
+     - AR and AW, split by the model's burst rules
+   * - ``top.request.port``, ``.slice``, ``.hint``, ``.exclusive``, ``.stash``, ``.atomic``
+     - every port and slice of the build; the four hints; locked; stash; every atomic opcode including 11 to 15
+     - AR and AW
    * - ``top.read.resp``, ``top.write.resp``
-     - OKAY, EXOKAY, SLVERR, DECERR at the request ports
+     - OKAY, EXOKAY, SLVERR, DECERR
+     - R and B
    * - ``top.memory.read_resp``, ``.write_resp``, ``.strobes``
      - memory responses; full, partial and empty write strobes
+     - memory R, B and W
    * - ``top.id.outstanding``
      - 1 to 8 or more reads outstanding on one ID
+     - AR against the model's queues
+   * - ``top.line.read_kind``
+     - hit, miss, secondary, behind a memory write, fill error, answered at the port
+     - memory traffic of the line between AR and the last R: a memory read started in that window is a miss, one already outstanding at the AR a secondary, an outstanding memory write a wait behind it, an error response while the line's fill failed a fill error, and no memory read a hit
+   * - ``top.line.write_kind``
+     - full line and partial without memory read, fetch-merge, joined a miss, write-around, fill error, answered at the port
+     - as for reads between AW and B; a write-around is a memory W whose strobes equal the request's bytes of the line
+   * - ``top.replay.condition``
+     - full MSHR table, full secondary list, fill merge closing, write behind a no-allocate read, full write-back buffer, full write tracking, response FIFO pressure, line with an RMW in flight, victim row locked by an RMW, tracked memory write
+     - the condition that forces the replay: a 64th memory read of a slice while a request of that slice waits for a line with no read, a ninth request joining one fill, a request within 3 cycles of its line's memory R, a write while a fill started by a no-allocate read is outstanding, 32 memory AWs of a slice waiting for W, 64 memory writes of a slice outstanding, a read while the port has reads in two slices and RREADY is throttled, a request within 8 cycles of a partial write to its line, a request to another line of the set within 8 cycles of a partial write, and a request while a memory write of its line is outstanding
+   * - ``top.hazard.review_case``
+     - cases 1, 3 to 11, 14 and 15 of *Knighton-LLC design review*
+     - 1: a request within 5 cycles of its line's memory AR; 3: a miss in the set of a partial write within 8 cycles; 4: exclusive writes of two ports to one line within 5 cycles; 5 and 7: a read while a memory write of its line (full line, or a write-around of part of it) is outstanding; 6: a regulator window that reached its bound; 8: a failing fill with 8 or more requesters; 9: a partial write answered with its failing fill's error; 10: a maintenance command started while memory writes are outstanding; 11: the directed pending-way tag error; 14: an occupancy sample at the quota; 15: a read while the port has reads in two slices and one of them misses
+   * - ``top.atomic.op``, ``.operand_bits``, ``.op_by_size``, ``.outcome``, ``.malformed``
+     - the ten operations by 32 and 64 bits; OKAY, CAS swapped, CAS kept, error response, malformed; each malformed shape
+     - B of the atomic, CAS compared with BUSER
+   * - ``top.exclusive.outcome``
+     - EXOKAY read, read across lines, read error, EXOKAY write, failed write, write across lines
+     - R and B of locked requests
+   * - ``top.stash.outcome``
+     - full line without memory read, partial fetch-merge, partial hit, written around, ignored on a core port, no-allocate
+     - B and memory traffic of stash-hinted writes
+   * - ``top.ecc.event``
+     - data single-bit found by a read and by the scrubber, data double-bit read, atomic, partial write, healed and evicted, tag single-bit, tag double-bit in another way and in a pending way
+     - the injecting test, after it checked the response
+   * - ``top.ecc.log_kind``, ``.log_scrub``
+     - the six record kinds; found by the scrubber or not
+     - every valid ERR_LOG_INFO read
+   * - ``top.maint.op``, ``.scope``, ``.command``, ``.under_traffic``
+     - clean, invalidate, clean-and-invalidate by range, partition and all, and their cross; with requests in flight or not
+     - MAINT_CMD writes
+   * - ``top.power.change``
+     - ways powered down, up, both in one write, unchanged
+     - WAY_POWER writes against the previous mask
+   * - ``top.regulator``
+     - enabled, throttled
+     - PART_REGULATOR writes; a window whose misses reached BURST + RATE x T / 256
+
+Cases 2, 12, 13 and 16 of the design review are about the MSHR append, throughput budgets and layout, which the unit tests, the performance tests and ``make pnr`` cover, so they have no cover point here.
 
 Performance
 ===========
@@ -394,4 +495,6 @@ The miss streams first fill the slice with resident lines (clean or dirty) and t
 Status
 ======
 
-The model self-tests (``pytest dv/model``) run and pass. The top-level tests have not run against ``kn_top``, since the top level does not build yet; until ``rtl/kn_top.f`` and ``rtl/kn_checkers.f`` exist, each of them fails with a message that says so. The testbench itself was brought up against a throwaway behavioural stand-in of the ports, so the wrapper, the bus models, the monitor and the model work together, but no result of that run says anything about the design. The tests of features that are not built yet are marked as expected failures with the feature named. No figure has been measured, the cover points have not been collected on the design, and the tests of the unit-level design review cases (1, 2, 5 and the second review's 1 and 2) belong to the unit testbenches and are not written here.
+The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design breaks (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill), the pending-way tag error with writes from both port kinds and the power test are expected failures, and the README lists them with the all-feature test, which meets the same cases. The full-size variants have not run.
+
+The cover points were first collected on the design from the tests named above. Bins that only the all-feature test reaches are recorded only when it passes, because a failing test writes no database, so they stay empty in a full run while it is an expected failure. The bin ``write_back_buffer_full`` of ``top.replay.condition`` is not reached by its observation (see the README). Line and branch coverage is not collected yet.

@@ -55,13 +55,18 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
 - A replay-queue entry waiting for an MSHR is woken by fill and retirement events remembered for three cycles, not by a level as *Protocol models* asks; the directed test passes because a retirement follows every fill, but the wake is not a level.
 - The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
-- Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface*.
+- Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface* (`test_exclusive_read_failed_fill_sets_no_monitor` and `test_exclusive_write_merged_into_failed_fill_clears_nothing`, kept as expected failures).
+- After a double-bit tag error on a pending way whose merged writes came from a core port and an I/O port, the fill completes with every response OKAY, but the next read of the line gets SLVERR and the merged writes are lost (`test_tag_double_pending_then_read`, kept as an expected failure). With all merged writes from the I/O port the way is repaired, as `test_tag_double_pending` shows. The all-feature random test meets the same case in its ECC steps.
+- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. Every run ends in the pending-way tag error above, runs whose exclusive reads meet a failing fill hit the monitor issue above, and every run powers ways down and up in one WAY_POWER write, which can fire the checker of the power issue below. In a local run with the pending-way step left out and the exclusive pairs kept off failing lines, seed 11 passed and seed 12 stopped on that checker; seed 13 passed such a run before the last stimulus changes (power rotation, regulator misses, quiet maintenance). The full-size variant has not run.
+- The cover point `top.replay.condition` bin `write_back_buffer_full` is not reached: it counts memory AWs waiting for their W, and the eviction storm, with the memory holding W for 400 cycles, saw at most 3 at once, so the slice does not send AWs that far ahead of W and this observation cannot see the 32-entry buffer fill. It needs another observation.
+- The tag pipe checker's `a_occupancy_matches_tags` fires in slice 1 eight cycles after WAY_POWER goes from 0x7FFE to 0x0F0F under traffic from both ports (`test_power_way_down_up_every_port`, kept as an expected failure).
+- A double-bit tag error in a way that is not pending can be found by more than one lookup: two writes to the set, the second sent after the first one's B, both got SLVERR before the way read as invalid. *Knighton-LLC interface* allows an error to be reported by every access that finds it before it is corrected, so the tests accept this, but it is worth a look.
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
 - Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
 - The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
 - Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
 - The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
-- The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
+- Line and branch coverage (the 90% target) is not collected yet. The test plan's cover points are sampled in every top-level test and `python3 dv/top/cover_report.py <build folder>` merges and reports them, but no complete layout run of every top-level test has been merged, so the cover point target has not been measured.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
 - Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
 - The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
