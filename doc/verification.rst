@@ -371,7 +371,7 @@ All-feature random test
 
 In each phase the memories get new latencies and the ports and memories random backpressure on every channel, two lines of each slice answer reads with SLVERR or DECERR and two answer writes with an error, and the scrubber runs in every other phase. One phase fills the MSHR table of a slice with 96 read misses at a memory latency of 300 cycles, followed by a failing fill with a dozen requests joined to it and one more request sent as the fill returns. Another fills the write-back buffer and the write tracking with dirty evictions while the memory holds W for 400 cycles and then answers B after 300. Meanwhile a controller works the registers every 50 to 250 cycles, taking these events in random order: a clean or clean-and-invalidate (every operation and scope in turn) followed by the scope check and an occupancy sample, a way-mask or quota change of a traffic partition, a way power-down or power-up, an occupancy sample, a regulator window that checks BURST + RATE x (T / 256 + 1) + 16 against MON_MISSES, and an INTERNAL_SHARE change. The middle phase ends with a reset at a random point of its traffic instead.
 
-After each phase the test waits for every response and the power change, clears the memory errors and checks the quotas and the probe count. It then runs an invalidate with nothing in flight, by range, partition or all in turn, after which the model takes the memories' content for the lines of the scope, and two ECC steps. ECC flips are armed only with the traffic stopped, because a flip goes into the next write of the slice, which under traffic could be any line. Each step writes a fresh line that takes the flip and checks the outcome: a corrected data error, a double-bit data error read, used by an atomic, partly written and then healed, a corrected tag error, a double-bit tag error in another way (SLVERR until the way is invalidated, line lost), a double-bit data error cleaned out of the cache (memory keeps the old granule), a single-bit error that the scrubber finds, and last a double-bit tag error in a pending way (repaired, every request OKAY, the line still there). The error log is emptied before and after each step. The run ends with the quota and probe checks, a clean-and-invalidate of all lines, the memory compare and every occupancy counter at 0.
+After each phase the test waits for every response and the power change, clears the memory errors and checks the quotas and the probe count. It then runs an invalidate with nothing in flight, by range, partition or all in turn, after which the model takes the memories' content for the lines of the scope, the next clean of the rotation (with nothing in flight every line of its scope must then be in memory), the next way power change, and two ECC steps. ECC flips are armed only with the traffic stopped, because a flip goes into the next write of the slice, which under traffic could be any line. Each step writes a fresh line that takes the flip and checks the outcome: a corrected data error, a double-bit data error read, used by an atomic, partly written and then healed, a corrected tag error, a double-bit tag error in another way (SLVERR until the way is invalidated, line lost), a double-bit data error cleaned out of the cache (memory keeps the old granule), a single-bit error that the scrubber finds, and last a double-bit tag error in a pending way (repaired, every request OKAY, the line still there). The error log is emptied before and after each step. The run ends with the quota and probe checks, a clean-and-invalidate of all lines, the memory compare and every occupancy counter at 0.
 
 Cover points
 ============

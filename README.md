@@ -104,4 +104,6 @@ It runs `lint`, `test`, `elab` and `mutants-ci` in that order and stops at the f
 | `mutants` | every row of dv/mutants.tsv |
 | `model` | the Murphi models in model/ (not part of CI) |
 
+`python3 dv/top/cover_report.py <build folder>` merges the cover databases that the top-level tests write under the build folder, lists every cover point with the hits of each bin, and exits non-zero when a bin has no hit.
+
 `make format` rewrites rtl/ in the house format. A single unit's tests can be run with pytest directly, for example `pytest dv/unit/common`; set `KN_BUILD` to keep their Verilator models out of the repository.
