@@ -57,7 +57,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
 - Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface* (`test_exclusive_read_failed_fill_sets_no_monitor` and `test_exclusive_write_merged_into_failed_fill_clears_nothing`, kept as expected failures).
 - After a double-bit tag error on a pending way whose merged writes came from a core port and an I/O port, the fill completes with every response OKAY, but the next read of the line gets SLVERR and the merged writes are lost (`test_tag_double_pending_then_read`, kept as an expected failure). With all merged writes from the I/O port the way is repaired, as `test_tag_double_pending` shows. The all-feature random test meets the same case in its ECC steps.
-- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. Every run ends in the pending-way tag error above, runs whose exclusive reads meet a failing fill hit the monitor issue above, and every run powers ways down and up in one WAY_POWER write, which can fire the checker of the power issue below. In a local run with the pending-way step left out and the exclusive pairs kept off failing lines, seed 11 passed and seed 12 stopped on that checker; seed 13 passed such a run before the last stimulus changes (power rotation, regulator misses, quiet maintenance). The full-size variant has not run.
+- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. In the layout run, seed 11 went through every phase and failed in its last step, the pending-way tag error above; seed 12 failed at cycle 9,935 on the monitor issue above (an exclusive write after an exclusive read whose fill failed got the fill's SLVERR instead of OKAY); seed 13 stopped at cycle 28,373 on the checker of the power issue below, after WAY_POWER went from 0x0F0F to 0xF0F0. In a local run with the pending-way step left out and the exclusive pairs kept off failing lines, seed 11 passed. The full-size variant has not run.
 - The cover point `top.replay.condition` bin `write_back_buffer_full` is not reached: it counts memory AWs waiting for their W, and the eviction storm, with the memory holding W for 400 cycles, saw at most 3 at once, so the slice does not send AWs that far ahead of W and this observation cannot see the 32-entry buffer fill. It needs another observation.
 - The tag pipe checker's `a_occupancy_matches_tags` fires in slice 1 eight cycles after WAY_POWER goes from 0x7FFE to 0x0F0F under traffic from both ports (`test_power_way_down_up_every_port`, kept as an expected failure).
 - A double-bit tag error in a way that is not pending can be found by more than one lookup: two writes to the set, the second sent after the first one's B, both got SLVERR before the way read as invalid. *Knighton-LLC interface* allows an error to be reported by every access that finds it before it is corrected, so the tests accept this, but it is worth a look.
