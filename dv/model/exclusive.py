@@ -11,6 +11,7 @@ class MonitorSet:
     line: int
     issue: float
     complete: float = None
+    certain: bool = True
 
 
 @dataclass(eq=False)
@@ -34,12 +35,29 @@ class ExclusiveMonitors:
         self.slice_of = slice_of
         self.sets = {}
         self.clears = {}
+        self.dropped = []
 
     def read(self, port, axid, line, issue):
         slice_index = self.slice_of(line << 6)
         event = MonitorSet((port, axid), line, issue)
         self.sets.setdefault(slice_index, []).append(event)
         return event
+
+    def drop(self, event):
+        """An exclusive read whose fill failed sets no monitor."""
+        for events in self.sets.values():
+            if event in events:
+                events.remove(event)
+                self.dropped.append(event)
+
+    def history(self, port, axid, line):
+        """The monitor events of a key and line, for error messages."""
+        sets = [f"set {e.issue}-{e.complete}{'' if e.certain else '?'}"
+                for e in self.sets.get(self.slice_of(line << 6), []) if e.key == (port, axid) and e.line == line]
+        dropped = [f"failed fill {e.issue}-{e.complete}" for e in self.dropped
+                   if e.key == (port, axid) and e.line == line]
+        clears = [f"clear {c.issue}-{c.complete}{'' if c.certain else '?'}" for c in self.clears.get(line, [])]
+        return ", ".join(sets + dropped + clears[-6:]) or "none"
 
     def clear(self, line, issue, certain=True):
         event = MonitorClear(line, issue, certain=certain)
@@ -85,7 +103,7 @@ class ExclusiveMonitors:
                 if other.key != key and other.issue <= complete
                 and (other.complete if other.complete is not None else complete) >= arm.issue
             }
-            if len(newer) >= MONITORS_PER_SLICE:
+            if len(newer) >= MONITORS_PER_SLICE or not arm.certain:
                 maybe_killed = True
             if killed:
                 continue
