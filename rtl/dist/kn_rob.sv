@@ -2,10 +2,12 @@
 //
 // Every line request owns a slot; a burst is named by the slot of its first
 // line, and bursts of one ARID form a linked list through next_q, so a burst
-// learns that its predecessor has left from a single head bit. A burst starts
-// when it is at the head of its ID, complete and its first line is present,
-// and then owns the R channel until its last beat. A first line that arrives
-// for a burst that may start goes straight into the R output register.
+// learns that its predecessor has left from a single head bit. A new burst
+// finds the youngest burst of its ID by comparing its ARID with the IDs of the
+// live tail bursts, so we keep no table indexed by ID. A burst starts when it
+// is at the head of its ID, complete and its first line is present, and then
+// owns the R channel until its last beat. A first line that arrives for a
+// burst that may start goes straight into the R output register.
 module kn_rob
   import kn_pkg::*;
 #(
@@ -53,7 +55,6 @@ module kn_rob
     output logic                  rob_r_last_o
 );
 
-  localparam int unsigned NumIds = 1 << ID_W;
   localparam int unsigned CountW = $clog2(DEPTH + 1);
 
   typedef struct packed {
@@ -79,10 +80,6 @@ module kn_rob
   logic     [       DEPTH-1:0][ ID_W-1:0] id_q;
   logic     [       DEPTH-1:0][SlotW-1:0] next_q;
 
-  // Youngest burst of every ID
-  logic     [      NumIds-1:0]            tail_valid_q;
-  logic     [      NumIds-1:0][SlotW-1:0] tail_q;
-
   // Burst being allocated
   logic     [       SlotW-1:0]            burst_q;
   logic     [KN_BEATS_MAX-1:0][SlotW-1:0] line_slot_q;
@@ -90,7 +87,7 @@ module kn_rob
   logic     [       SlotW-1:0]            alloc_slot;
   logic     [       SlotW-1:0]            burst_slot;
   logic                                   create;
-  logic     [       SlotW-1:0]            pred_slot;
+  logic     [       DEPTH-1:0]            tail_match;
   logic                                   pred_live;
   desc_t                                  desc_wr;
 
@@ -123,6 +120,7 @@ module kn_rob
   logic                                   fin_valid;
   logic                                   fin_multi;
   logic     [       SlotW-1:0]            fin_slot;
+  logic     [       DEPTH-1:0]            fin_first;
   logic     [       DEPTH-1:0]            fin_free;
   logic     [        RsvW-1:0]            fin_lines;
 
@@ -153,8 +151,16 @@ module kn_rob
   // Allocation and linking
   assign create = split_rob_alloc_valid_i && split_rob_alloc_first_i;
   assign burst_slot = split_rob_alloc_first_i ? alloc_slot : burst_q;
-  assign pred_slot = tail_q[split_rob_alloc_id_i];
-  assign pred_live = tail_valid_q[split_rob_alloc_id_i] && !(fin_valid && (fin_slot == pred_slot));
+
+  // Live tail of the same ID, unless it finishes in this cycle
+  always_comb begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      tail_match[slot] = is_tail_q[slot] && !free_q[slot] && !fin_first[slot]
+          && (id_q[slot] == split_rob_alloc_id_i);
+    end
+  end
+
+  assign pred_live = (tail_match != '0);
 
   always_comb begin
     line_slot = line_slot_q;
@@ -241,10 +247,12 @@ module kn_rob
   assign fin_slot  = start ? start_slot : cur_slot_q;
 
   always_comb begin
+    fin_first = '0;
     fin_free  = '0;
     fin_lines = RsvW'(1);
     if (fin_valid) begin
-      fin_free[fin_slot] = 1'b1;
+      fin_first[fin_slot] = 1'b1;
+      fin_free[fin_slot]  = 1'b1;
       if (fin_multi) begin
         for (int unsigned beat = 0; beat < KN_BEATS_MAX; beat++) begin
           fin_free[desc_rd.beat_slot[beat]] = 1'b1;
@@ -281,6 +289,7 @@ module kn_rob
       if (split_rob_alloc_valid_i) begin
         free_q[alloc_slot] <= 1'b0;
         present_q[alloc_slot] <= split_rob_alloc_err_i;
+        is_tail_q[alloc_slot] <= split_rob_alloc_first_i;
       end
       if (buf_rob_valid_i) begin
         present_q[buf_rob_slot_i] <= 1'b1;
@@ -298,10 +307,11 @@ module kn_rob
         complete_q[alloc_slot] <= 1'b0;
         head_q[alloc_slot] <= !pred_live;
         has_next_q[alloc_slot] <= 1'b0;
-        is_tail_q[alloc_slot] <= 1'b1;
-        if (pred_live) begin
-          has_next_q[pred_slot] <= 1'b1;
-          is_tail_q[pred_slot]  <= 1'b0;
+      end
+      for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+        if (create && tail_match[slot]) begin
+          has_next_q[slot] <= 1'b1;
+          is_tail_q[slot]  <= 1'b0;
         end
       end
       if (split_rob_alloc_valid_i && split_rob_alloc_last_i) begin
@@ -317,34 +327,16 @@ module kn_rob
       err_q[alloc_slot] <= split_rob_alloc_err_i;
       last0_q[alloc_slot] <= (split_rob_alloc_len_i == '0);
     end
-    if (create && pred_live) begin
-      next_q[pred_slot] <= alloc_slot;
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      if (create && tail_match[slot]) begin
+        next_q[slot] <= alloc_slot;
+      end
     end
     if (split_rob_alloc_valid_i && split_rob_alloc_err_i) begin
       resp_q[alloc_slot] <= KN_RESP_SLVERR;
     end
     if (buf_rob_valid_i) begin
       resp_q[buf_rob_slot_i] <= buf_rob_resp_i;
-    end
-  end
-
-  // Tail table
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_valid_q <= '0;
-    end else begin
-      if (fin_valid && is_tail_q[fin_slot]) begin
-        tail_valid_q[id_q[fin_slot]] <= 1'b0;
-      end
-      if (create) begin
-        tail_valid_q[split_rob_alloc_id_i] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (create) begin
-      tail_q[split_rob_alloc_id_i] <= alloc_slot;
     end
   end
 

@@ -2,9 +2,10 @@
 //
 // An entry is taken per burst at AW acceptance and counts the line
 // acknowledgements still owed. Bursts of one AWID are linked in AW order, as
-// in the ROB, and a burst's B may leave once its last W beat is in, every
-// line is acknowledged and it is at the head of its ID. BRESP is the worst
-// line response; BUSER is the old value of an atomic, held in a small RAM.
+// in the ROB, with the predecessor found by comparing the AWID with the live
+// tail entries. A burst's B may leave once its last W beat is in, every line
+// is acknowledged and it is at the head of its ID. BRESP is the worst line
+// response; BUSER is the old value of an atomic, held in a small RAM.
 module kn_wr_tracker
   import kn_pkg::*;
 #(
@@ -43,8 +44,6 @@ module kn_wr_tracker
     output logic     [KN_BUSER_W-1:0] trk_b_user_o
 );
 
-  localparam int unsigned NumIds = 1 << ID_W;
-
   logic     [     DEPTH-1:0]             used_q;
   logic     [     DEPTH-1:0]             head_q;
   logic     [     DEPTH-1:0]             wdone_q;
@@ -56,11 +55,8 @@ module kn_wr_tracker
   logic     [     DEPTH-1:0][  ID_W-1:0] id_q;
   logic     [     DEPTH-1:0][  IdxW-1:0] next_q;
 
-  logic     [    NumIds-1:0]             tail_valid_q;
-  logic     [    NumIds-1:0][  IdxW-1:0] tail_q;
-
   logic     [      IdxW-1:0]             free_idx;
-  logic     [      IdxW-1:0]             pred_idx;
+  logic     [     DEPTH-1:0]             tail_match;
   logic                                  pred_live;
   logic     [     DEPTH-1:0]             done;
   logic     [     DEPTH-1:0]             eligible;
@@ -84,11 +80,17 @@ module kn_wr_tracker
   end
 
   assign trk_split_avail_o = !(&used_q);
-  assign trk_split_idx_o = free_idx;
+  assign trk_split_idx_o   = free_idx;
 
   // Link behind the youngest burst of the same ID unless it leaves now
-  assign pred_idx = tail_q[split_trk_alloc_id_i];
-  assign pred_live = tail_valid_q[split_trk_alloc_id_i] && !(start && (start_idx == pred_idx));
+  always_comb begin
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      tail_match[idx] = used_q[idx] && is_tail_q[idx] && !(start && start_gnt[idx])
+          && (id_q[idx] == split_trk_alloc_id_i);
+    end
+  end
+
+  assign pred_live = (tail_match != '0);
 
   // B selection
   for (genvar idx = 0; idx < DEPTH; idx++) begin : g_done
@@ -145,9 +147,11 @@ module kn_wr_tracker
         has_next_q[free_idx] <= 1'b0;
         is_tail_q[free_idx] <= 1'b1;
         pending_q[free_idx] <= split_trk_alloc_lines_i;
-        if (pred_live) begin
-          has_next_q[pred_idx] <= 1'b1;
-          is_tail_q[pred_idx]  <= 1'b0;
+      end
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        if (split_trk_alloc_valid_i && tail_match[idx]) begin
+          has_next_q[idx] <= 1'b1;
+          is_tail_q[idx]  <= 1'b0;
         end
       end
     end
@@ -159,34 +163,16 @@ module kn_wr_tracker
       id_q[free_idx] <= split_trk_alloc_id_i;
       atomic_q[free_idx] <= split_trk_alloc_atomic_i;
     end
-    if (split_trk_alloc_valid_i && pred_live) begin
-      next_q[pred_idx] <= free_idx;
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      if (split_trk_alloc_valid_i && tail_match[idx]) begin
+        next_q[idx] <= free_idx;
+      end
     end
     if (split_trk_alloc_valid_i) begin
       resp_q[free_idx] <= split_trk_alloc_resp_i;
     end
     if (buf_trk_valid_i && (buf_trk_resp_i > resp_q[buf_trk_idx_i])) begin
       resp_q[buf_trk_idx_i] <= buf_trk_resp_i;
-    end
-  end
-
-  // Tail table
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tail_valid_q <= '0;
-    end else begin
-      if (start && is_tail_q[start_idx]) begin
-        tail_valid_q[id_q[start_idx]] <= 1'b0;
-      end
-      if (split_trk_alloc_valid_i) begin
-        tail_valid_q[split_trk_alloc_id_i] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (split_trk_alloc_valid_i) begin
-      tail_q[split_trk_alloc_id_i] <= free_idx;
     end
   end
 
