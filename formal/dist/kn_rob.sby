@@ -1,23 +1,25 @@
 # Per-ID order of the read reorder buffer, two IDs. prove: unbounded at two
-# slots (single-line bursts of 1 to 4 beats). bmc: four slots, bursts of up
-# to two line requests, bounded at 10 cycles from reset.
+# slots, single-line bursts of 1 to 4 beats (abc pdr). prove4: unbounded at
+# four slots, bursts of one or two line requests, by 1-induction over the
+# invariants of the harness (KN_INVARIANTS).
 [tasks]
 prove
-bmc
+prove4
 
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 10
+mode prove
+prove4: depth 1
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
+prove4: smtbmc bitwuzla
 
 [script]
 prove: read_slang -G DEPTH=2 -G MAX_LINES=1 --top kn_rob_formal kn_pkg.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_rob.sv kn_rob_formal.sv
-bmc: read_slang -G DEPTH=4 -G MAX_LINES=2 --top kn_rob_formal kn_pkg.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_rob.sv kn_rob_formal.sv
+prove4: read_slang -D KN_INVARIANTS -G DEPTH=4 -G MAX_LINES=2 --top kn_rob_formal kn_pkg.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_rob.sv kn_rob_formal.sv
 prep -top kn_rob_formal
+prove4: memory_map
+prove4: opt_clean
 
 [files]
 ../../rtl/common/kn_pkg.sv

@@ -9,6 +9,11 @@
 // once with RLAST on the last, and that no beat leaves for an ID with nothing
 // outstanding. Because the watched burst is arbitrary, this is per-ID order
 // for every burst.
+//
+// With KN_INVARIANTS the harness also keeps ghost state (the burst and line
+// index of every slot, the shape and per-ID sequence number of every live
+// burst, the beat in the R register) and asserts the invariants that make
+// the properties 1-inductive at four slots.
 module kn_rob_formal #(
     parameter  int unsigned DEPTH     = 4,
     parameter  int unsigned MAX_LINES = 2,
@@ -247,5 +252,308 @@ module kn_rob_formal #(
       end
     end
   end
+
+
+`ifdef KN_INVARIANTS
+  // Ghost state for the induction: the burst each slot belongs to, the
+  // shape and per-ID sequence number of every live burst, and the beat held
+  // in the R output register
+  localparam int unsigned SeqW = SlotW + 1;
+  localparam int unsigned DescLenLsb = 2 + 4 * SlotW;
+
+  logic [DEPTH-1:0] g_live_q;
+  logic [DEPTH-1:0][SlotW-1:0] g_owner_q;
+  logic [DEPTH-1:0][1:0] g_index_q;
+  logic [DEPTH-1:0][SeqW-1:0] g_seq_q;
+  logic [DEPTH-1:0][1:0] g_len_q;
+  logic [DEPTH-1:0][1:0] g_lines_m1_q;
+  logic [DEPTH-1:0][3:0][1:0] g_beat_line_q;
+  logic [DEPTH-1:0] g_err_q;
+  logic [1:0][SeqW-1:0] g_created_q;
+  logic [1:0][SeqW-1:0] g_fin_q;
+  logic [SlotW-1:0] w_slot_q;
+  logic w_fin_q;
+  logic r_tag_q;
+  logic [1:0] r_beat_q;
+
+  logic fin_valid;
+  logic [SlotW-1:0] fin_slot;
+  logic fin_id;
+  logic [SlotW-1:0] burst_slot;
+  logic issue_en;
+  logic issue_start;
+  logic issue_cur;
+  logic [SlotW-1:0] issue_slot;
+
+  assign fin_valid = u_rob.fin_valid;
+  assign fin_slot = u_rob.fin_slot;
+  assign fin_id = u_rob.id_q[fin_slot];
+  assign burst_slot = first ? alloc_slot : u_rob.burst_q;
+  assign issue_en = u_rob.issue_en;
+  assign issue_start = issue_en && u_rob.start;
+  assign issue_cur = issue_en && !u_rob.start && u_rob.cur_issue;
+  assign issue_slot = u_rob.start ? u_rob.start_slot : u_rob.cur_beat_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g_live_q <= '0;
+      g_created_q <= '0;
+      g_fin_q <= '0;
+      w_fin_q <= 1'b0;
+      r_tag_q <= 1'b0;
+      r_beat_q <= '0;
+    end else begin
+      if (first) begin
+        g_live_q[alloc_slot] <= 1'b1;
+        g_created_q[id_i] <= g_created_q[id_i] + 1'b1;
+      end
+      if (fin_valid) begin
+        g_live_q[fin_slot] <= 1'b0;
+        g_fin_q[fin_id] <= g_fin_q[fin_id] + 1'b1;
+        if (w_armed_q && !w_fin_q && (fin_slot == w_slot_q)) w_fin_q <= 1'b1;
+      end
+      if (issue_start) begin
+        r_tag_q  <= tag_q[issue_slot];
+        r_beat_q <= '0;
+      end else if (issue_cur) begin
+        r_tag_q  <= tag_q[issue_slot];
+        r_beat_q <= u_rob.cur_beat_q[1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      g_owner_q[alloc_slot] <= burst_slot;
+      g_index_q[alloc_slot] <= index_q;
+    end
+    if (first) begin
+      g_seq_q[alloc_slot] <= g_created_q[id_i];
+      g_len_q[alloc_slot] <= len_i;
+      g_lines_m1_q[alloc_slot] <= lines_m1_i;
+      g_beat_line_q[alloc_slot] <= beat_line_i;
+      g_err_q[alloc_slot] <= err_i;
+    end
+    if (watch) w_slot_q <= alloc_slot;
+  end
+
+  // Helpers
+  function automatic logic [SeqW-1:0] age(input logic [SlotW-1:0] slot);
+    return g_seq_q[slot] - g_fin_q[u_rob.id_q[slot]];
+  endfunction
+
+  logic [1:0][SeqW-1:0] live_count;
+  logic [SlotW:0] free_count;
+  logic [SeqW-1:0] older_live;
+  logic [DEPTH-1:0][SlotW-1:0] desc_beat_slot;
+  logic [DEPTH-1:0][3:0][SlotW-1:0] desc_slot;
+  logic [DEPTH-1:0][7:0] desc_len;
+  logic [DEPTH-1:0][1:0] desc_lines_m1;
+
+  always_comb begin
+    live_count = '0;
+    free_count = '0;
+    older_live = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      if (g_live_q[slot]) live_count[u_rob.id_q[slot]] += 1'b1;
+      free_count += (SlotW + 1)'(u_rob.free_q[slot]);
+      if (g_live_q[slot] && (u_rob.id_q[slot] == w_id_q) && (age(SlotW'(slot)) < age(w_slot_q))) begin
+        older_live += 1'b1;
+      end
+      desc_len[slot] = u_rob.u_desc_ram.array_q[slot][DescLenLsb+:8];
+      desc_lines_m1[slot] = u_rob.u_desc_ram.array_q[slot][4*SlotW+:2];
+      desc_slot[slot] = u_rob.u_desc_ram.array_q[slot][0+:4*SlotW];
+    end
+  end
+
+  always_comb begin
+    if (started_q && rst_ni) begin
+      // Harness bookkeeping
+      assert (32'(u_rob.rsv_count_q) + (busy_q ? 32'(cur_lines_m1_q - index_q) + 1 : 0)
+              == 32'(free_count));
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        assert (!(u_rob.free_q[slot] && owed_q[slot]));
+        if (!u_rob.free_q[slot]) begin
+          assert (g_live_q[g_owner_q[slot]]);
+          assert (g_index_q[slot] <= g_lines_m1_q[g_owner_q[slot]]);
+          assert ((g_index_q[slot] == '0) == (g_owner_q[slot] == SlotW'(slot)));
+          assert (u_rob.present_q[slot] == !owed_q[slot]);
+          assert (owed_q[slot] || !g_err_q[g_owner_q[slot]] || (g_owner_q[slot] == SlotW'(slot)));
+          assert (tag_q[slot] == (w_armed_q && !w_fin_q && (g_owner_q[slot] == w_slot_q)));
+          assert (!u_rob.is_tail_q[slot] || g_live_q[slot]);
+          if (u_rob.present_q[slot] && !g_err_q[g_owner_q[slot]]) begin
+            assert (u_rob.u_data_ram.array_q[slot] == tag_q[slot]);
+            assert (u_rob.resp_q[slot] == kn_pkg::KN_RESP_OKAY);
+          end
+          for (int other = 0; other < DEPTH; other++) begin
+            if ((other != slot) && !u_rob.free_q[other] && (g_owner_q[other] == g_owner_q[slot])) begin
+              assert (g_index_q[other] != g_index_q[slot]);
+            end
+          end
+          if (busy_q && (g_owner_q[slot] == u_rob.burst_q)) begin
+            assert (g_index_q[slot] < index_q);
+          end
+        end
+        assert (!u_rob.wait_q[slot] || g_live_q[slot]);
+
+        // Live bursts
+        if (g_live_q[slot]) begin
+          assert (!u_rob.free_q[slot]);
+          assert (u_rob.err_q[slot] == g_err_q[slot]);
+          assert (u_rob.last0_q[slot] == (g_len_q[slot] == '0));
+          assert (!g_err_q[slot] || (g_lines_m1_q[slot] == '0));
+          assert (age(SlotW'(slot)) < live_count[u_rob.id_q[slot]]);
+          assert (u_rob.is_tail_q[slot]
+                  == (g_seq_q[slot] == g_created_q[u_rob.id_q[slot]] - 1'b1));
+          assert (u_rob.has_next_q[slot] == !u_rob.is_tail_q[slot]);
+          if (u_rob.has_next_q[slot]) begin
+            assert (g_live_q[u_rob.next_q[slot]]);
+            assert (u_rob.id_q[u_rob.next_q[slot]] == u_rob.id_q[slot]);
+            assert (g_seq_q[u_rob.next_q[slot]] == g_seq_q[slot] + 1'b1);
+          end
+          if (u_rob.head_q[slot]) assert (age(SlotW'(slot)) == '0);
+          if (!u_rob.wait_q[slot]) begin
+            assert (u_rob.cur_valid_q && (u_rob.cur_slot_q == SlotW'(slot)));
+          end
+          for (int other = 0; other < DEPTH; other++) begin
+            if ((other != slot) && g_live_q[other] && (u_rob.id_q[other] == u_rob.id_q[slot])) begin
+              assert (g_seq_q[other] != g_seq_q[slot]);
+            end
+          end
+          if (busy_q && (u_rob.burst_q == SlotW'(slot))) begin
+            assert (!u_rob.complete_q[slot]);
+          end else begin
+            assert (u_rob.complete_q[slot]);
+            assert (desc_len[slot] == 8'(g_len_q[slot]));
+            assert (desc_lines_m1[slot] == g_lines_m1_q[slot]);
+            for (int beat = 0; beat < 4; beat++) begin
+              if (2'(beat) <= g_len_q[slot]) begin
+                assert (!u_rob.free_q[desc_slot[slot][beat]]);
+                assert (g_owner_q[desc_slot[slot][beat]] == SlotW'(slot));
+                assert (g_index_q[desc_slot[slot][beat]] == g_beat_line_q[slot][beat]);
+              end else begin
+                assert (desc_slot[slot][beat] == SlotW'(slot));
+              end
+            end
+          end
+        end
+      end
+
+      // Shapes of live bursts
+      for (int slot = 0; slot < DEPTH; slot++) begin
+        if (g_live_q[slot] && !g_err_q[slot]) begin
+          assert (32'(g_lines_m1_q[slot]) < MAX_LINES);
+          assert (g_beat_line_q[slot][0] == 2'd0);
+          assert (g_beat_line_q[slot][g_len_q[slot]] == g_lines_m1_q[slot]);
+          for (int beat = 1; beat < 4; beat++) begin
+            if (2'(beat) <= g_len_q[slot]) begin
+              assert ((g_beat_line_q[slot][beat] == g_beat_line_q[slot][beat-1])
+                      || (g_beat_line_q[slot][beat] == g_beat_line_q[slot][beat-1] + 2'd1));
+            end
+          end
+        end
+        if (g_live_q[slot] && g_err_q[slot]) begin
+          assert (g_beat_line_q[slot] == '0);
+        end
+      end
+      for (int id = 0; id < 2; id++) begin
+        assert (live_count[id] == g_created_q[id] - g_fin_q[id]);
+        assert (open_q[id] == CountW'(live_count[id])
+                + CountW'(u_rob.r_valid_q && u_rob.r_last_q && (u_rob.r_id_q == 1'(id))));
+      end
+
+      // Burst being allocated
+      if (busy_q) begin
+        assert (g_live_q[u_rob.burst_q]);
+        assert (u_rob.id_q[u_rob.burst_q] == cur_id_q);
+        assert (g_len_q[u_rob.burst_q] == cur_len_q);
+        assert (g_err_q[u_rob.burst_q] == cur_err_q);
+        assert (g_lines_m1_q[u_rob.burst_q] == cur_lines_m1_q);
+        assert (g_beat_line_q[u_rob.burst_q] == cur_beat_line_q);
+        assert (cur_watched_q == (w_armed_q && !w_fin_q && (w_slot_q == u_rob.burst_q)));
+        assert (index_q != '0);
+        assert (index_q <= cur_lines_m1_q);
+        for (int line = 0; line < 4; line++) begin
+          if (2'(line) < index_q) begin
+            assert (!u_rob.free_q[u_rob.line_slot_q[line]]);
+            assert (g_owner_q[u_rob.line_slot_q[line]] == u_rob.burst_q);
+            assert (g_index_q[u_rob.line_slot_q[line]] == 2'(line));
+          end
+        end
+      end else begin
+        assert (index_q == '0);
+      end
+
+      // Burst on the R channel
+      if (u_rob.cur_valid_q) begin
+        assert (g_live_q[u_rob.cur_slot_q]);
+        assert (!u_rob.wait_q[u_rob.cur_slot_q]);
+        assert (u_rob.complete_q[u_rob.cur_slot_q]);
+        assert (!(busy_q && (u_rob.burst_q == u_rob.cur_slot_q)));
+        assert (age(u_rob.cur_slot_q) == '0);
+        assert (u_rob.cur_id_q == u_rob.id_q[u_rob.cur_slot_q]);
+        assert (u_rob.cur_err_q == g_err_q[u_rob.cur_slot_q]);
+        assert (u_rob.cur_beat_q != '0);
+        assert (u_rob.cur_beat_q <= 8'(g_len_q[u_rob.cur_slot_q]));
+        assert (u_rob.desc_rd_raw == u_rob.u_desc_ram.array_q[u_rob.cur_slot_q]);
+        for (int beat = 0; beat < 4; beat++) begin
+          if (8'(beat) < u_rob.cur_beat_q) begin
+            assert (u_rob.present_q[desc_slot[u_rob.cur_slot_q][beat]]);
+          end
+        end
+        if (u_rob.r_valid_q) begin
+          assert (!u_rob.r_last_q);
+          assert (u_rob.r_id_q == u_rob.cur_id_q);
+          assert (32'(r_beat_q) + 1 == 32'(u_rob.cur_beat_q));
+          assert (r_tag_q == (w_armed_q && !w_fin_q && (w_slot_q == u_rob.cur_slot_q)));
+        end
+        if (w_armed_q && !w_fin_q && (w_slot_q == u_rob.cur_slot_q)) begin
+          assert (32'(w_beat_q) + 32'(u_rob.r_valid_q) == 32'(u_rob.cur_beat_q));
+        end
+      end
+      if (u_rob.r_valid_q && !u_rob.r_last_q) assert (u_rob.cur_valid_q);
+
+      // R output register
+      if (u_rob.r_valid_q) begin
+        if (u_rob.r_zero_q) assert (!r_tag_q);
+        if (!u_rob.r_zero_q && u_rob.r_bypass_q) assert (u_rob.bypass_data_q == r_tag_q);
+        if (!u_rob.r_zero_q && !u_rob.r_bypass_q) assert (u_rob.u_data_ram.rdata_q == r_tag_q);
+        if (r_tag_q) begin
+          assert (w_armed_q && !w_done_q);
+          assert (u_rob.r_id_q == w_id_q);
+          assert (u_rob.r_resp_q == kn_pkg::KN_RESP_OKAY);
+          assert (r_beat_q == w_beat_q);
+          assert (u_rob.r_last_q == (r_beat_q == w_len_q));
+          assert (w_older_q == '0);
+        end
+        if (u_rob.r_last_q && !r_tag_q && w_armed_q && !w_fin_q) assert (w_beat_q == '0);
+      end
+
+      // Watched burst
+      if (w_armed_q && !w_fin_q) begin
+        assert (g_live_q[w_slot_q]);
+        assert (u_rob.id_q[w_slot_q] == w_id_q);
+        assert (g_len_q[w_slot_q] == w_len_q);
+        assert (!g_err_q[w_slot_q]);
+        assert (w_older_q == CountW'(older_live) + CountW'(u_rob.r_valid_q && u_rob.r_last_q
+                && !r_tag_q && (u_rob.r_id_q == w_id_q)));
+        if (u_rob.wait_q[w_slot_q]) assert (w_beat_q == '0);
+        if (u_rob.wait_q[w_slot_q] && u_rob.r_valid_q) assert (!r_tag_q);
+      end
+      if (w_armed_q && w_fin_q && !w_done_q) begin
+        assert (u_rob.r_valid_q && r_tag_q && u_rob.r_last_q);
+      end
+      if (!w_armed_q) begin
+        assert (!w_fin_q && !w_in_q && !w_done_q && (w_beat_q == '0));
+      end
+      if (w_done_q) assert (w_fin_q && !w_in_q);
+      assert (w_in_q == (w_armed_q && !w_done_q && (w_beat_q != '0)));
+      if (w_in_q && !u_rob.r_valid_q) begin
+        assert (u_rob.cur_valid_q && (u_rob.cur_slot_q == w_slot_q));
+      end
+      if (w_in_q && u_rob.r_valid_q) assert (r_tag_q);
+    end
+  end
+`endif
 
 endmodule
