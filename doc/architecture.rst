@@ -48,10 +48,16 @@ The front end delimits a write burst by AWLEN and does not use WLAST. The bound 
 
 Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Its beats then go out back to back, built from the slot of the line that holds each beat, and no other burst starts until its last beat has left. With no backlog, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path. A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement. The tracker entry is freed when its B enters the B output register, so it can be reused before BREADY.
 
+The bursts of one ID are chained in arrival order, in the ROB as in the tracker. Each burst keeps its ID, a link to the next burst of its ID and a head bit that is set once every older burst of the ID has left, so the R and B selection only looks at head bits. A new burst finds the youngest live burst of its ID by comparing its ID with the IDs of all live bursts marked as tails (128 compares in the ROB, 64 in the tracker) and links behind it. We use the compare rather than a table indexed by ID because such a table needs 256 entries for the 8-bit IDs and a 256-way read and write decoder, while the compare reuses the IDs that the slots hold anyway. A tail that leaves in the same cycle is not linked to, and the new burst is then at the head of its ID at once.
+
+The ROB line data (128 x 512 bits) and the burst descriptors (128 x 38 bits, the beat length and the slot of each beat, written with the last line request and read when the burst starts) are 1R1W RAMs. The atomic results of the tracker (64 x 64 bits) are a 1R1W RAM too, written by the acknowledgement and read when the B is selected. At 4,096 bits it is exactly at the size up to which the ASAP7 RAM wrapper keeps an array in flops. The other per-slot tables stay in flops because they are read in the cycle they are needed. The IDs (128 x 8 bits) feed the tail compare, and the links (128 x 7 bits) are read when a burst finishes so that the next burst of the ID gets its head bit at once. A RAM read there would leave a one-cycle gap between two bursts of one ID, which halves a stream of single-line reads on one ID.
+
 Networks and credits
 ====================
 
 Both networks are crossbars with credit flow control and one register stage each way. A source keeps a credit counter (``kn_credit_cnt``) for each destination buffer it can reach and sends a flit only when it holds a credit, and the destination returns the credit when it pops the entry. Every header and response buffer is at least as deep as the credit round trip, so one source can stream into one destination at a flit per cycle. For example, the response buffer of each (port, slice) pair is 4 deep because that credit loop takes 4 cycles, and one slice can stream one line per cycle to one port. Each destination serves its per-source buffers with a round-robin arbiter (``kn_rr_arb``).
+
+The response buffers at a port stay in flops, at the depth of the credit loop. Each one has a single writer (its slice) and a single reader (the port's drain), but a RAM would put its read cycle between the arrival of a line and the ROB bypass, which adds a cycle to the read-hit path, and one line buffer of 4 x 521 bits is under the size at which the ASAP7 wrapper uses a macro anyway. All slices together cannot share one RAM, because several of them can deliver a line to the same port in one cycle. Two entries would halve the rate at which one slice streams to one port, which the hit target does not allow. The cost grows with the number of slices: 16 x 4 lines per port at the full size, against 2 x 4 in the layout build.
 
 The request network carries headers on one lane and write data on another. The header buffers at a slice are its ingress queues, a read FIFO and a write FIFO for each source port. The data of a write, atomic or stash (512 bits and 64 strobes) goes into a two-line data buffer for that port at the slice. When ingress picks the request, its line is copied into the slice's 32-line write-data buffer (WDB) and the data credit goes back. Two lines per port are less than a credit round trip, so one port can only write one slice at half a line per cycle, but several ports together still give the slice one write per cycle. Because only the pick writes it, the WDB has a single writer and can be a RAM.
 

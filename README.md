@@ -58,7 +58,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface*.
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
 - Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
-- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
+- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 and at 4 slots, but at 4 slots only for bursts of one or two line requests (with four-line bursts a 4-slot buffer holds one burst at a time), and with two IDs.
 - Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
 - The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
 - The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
