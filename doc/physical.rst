@@ -197,7 +197,13 @@ macros.
      - 36,375
      - 564
      - 567
-     - ``make synth UNIT=kn_dist SIZE=layout``
+     - ``make synth UNIT=kn_dist SIZE=layout``, before the ID compare replaced the tail tables
+   * - ``kn_dist_port`` (one port)
+     - 96,077 (9)
+     - 15,837
+     - 288
+     - 288
+     - ``make synth UNIT=kn_dist_port SIZE=layout kn_dist_port_LISTS=rtl/dist.f HIERARCHICAL_UNITS=kn_dist_port``
 
 ``kn_mshr`` only synthesizes with the flow's memory limit raised, because its
 64-entry record table (64 x 74 bits) is an unpacked array that Yosys infers as
@@ -357,24 +363,24 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``tagpipe_mem_line_t2_i[29]``
      - ``mem_tagpipe_wb_fwd_idx_t2_o``
      - the same compare into the youngest-entry index
-   * - ``kn_dist``
-     - 564
-     - 25
-     - ``s_axi_awsize_i[2]``
-     - ``u_tracker.pending_q``
-     - write burst split into the write-response tracker
-   * - ``kn_dist``
-     - 567
-     - 30
-     - ``u_rdata_buf`` read index
-     - ``u_rob.tail_valid_q``
-     - response buffer pop into the reorder buffer insertion
-   * - ``kn_dist``
-     - 567
-     - 28
-     - ``u_rdata_buf`` read index
+   * - ``kn_dist_port``
+     - 288
+     - 43
+     - ``u_rob.complete_q``
      - ``u_rob.head_q``
-     - the same, into the reorder buffer head
+     - eligible bursts through the 128-way start arbiter, the finishing slot and its link into the head bit of the next burst of the ID
+   * - ``kn_dist_port``
+     - 364
+     - 41
+     - ``u_rob.complete_q``
+     - ``u_rob.rsv_count_q``
+     - the same arbiter into the slot count freed by the finishing burst
+   * - ``kn_dist_port``
+     - 366
+     - 41
+     - ``u_rob.complete_q``
+     - ``u_rob.rsv_count_q``
+     - the same, another bit of the count
    * - ``kn_data``
      - -1,864
      - 29
@@ -418,9 +424,9 @@ largest contributors are flop tables that could be RAMs or could be shared:
    * - unit
      - cells
      - largest contributors
-   * - ``kn_dist``
-     - 223,283
-     - response data buffers (8,336 flops) and the atomic result table of the write tracker (8,192 flops) of the two ports, reorder buffer link state
+   * - ``kn_dist_port``
+     - 96,077
+     - reorder buffer without its RAMs (24,818, with 2,344 more in its 128-way start arbiter), the atomic result table of the write tracker (22,061: 64 x 64 bits, which the ASAP7 wrapper keeps in flops because it is not over 4,096 bits), the two per-slice response data buffers (10,825 each for 4 x 521 bits), the rest of the tracker (10,657) and the write split (8,167)
    * - ``kn_data``
      - 185,751
      - 576-bit datapaths: the read multiplexers over the 16 way RAMs of each bank, the row encoders and decoder, the fill merge line slots (2,408 flops) and the response FIFO (2,100 flops)

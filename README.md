@@ -64,6 +64,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
 - Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
+- kn_dist is to be laid out as its replicated part kn_dist_port, but one port is 96,077 cells at the layout size (`make synth UNIT=kn_dist_port SIZE=layout kn_dist_port_LISTS=rtl/dist.f HIERARCHICAL_UNITS=kn_dist_port`, worst slack 288 ps), against the 40,000-cell limit. The reorder buffer logic is 27,162 cells, the 64 x 64 atomic result table 22,061 (at exactly 4,096 bits the ASAP7 RAM wrapper keeps it in flops), and the two 4-line response data buffers 21,650. These buffers stay in flops at the depth of the credit loop (*Knighton-LLC microarchitecture*, Networks and credits). At the full size a port has 16 such buffers, so kn_dist would be far larger. The full-size `make synth UNIT=kn_dist` has not been run, and `make pnr` does not yet know kn_dist_port as a unit.
 - The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
 - kn_mshr synthesizes only with `SYNTH_MEMORY_MAX_BITS=4736`, because its 64-entry record table is an unpacked array that Yosys takes for a memory.
 
