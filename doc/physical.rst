@@ -197,7 +197,7 @@ macros.
      - 36,375
      - 564
      - 567
-     - ``make synth UNIT=kn_dist SIZE=layout``, before the ID compare replaced the tail tables
+     - ``make synth UNIT=kn_dist SIZE=layout``, not rerun since the ROB and tracker dropped their ID-indexed tail tables
    * - ``kn_dist_port`` (one port)
      - 96,077 (9)
      - 15,837
