@@ -44,12 +44,12 @@ Run times were measured with ``make formal`` on the 8-core build machine, shared
      - per-ID order, 2 slots, single-line bursts of 1 to 4 beats
      - abc pdr
      - unbounded
-     - 86 s
+     - 100 s
    * - ``kn_rob`` prove4
      - per-ID order, 4 slots, bursts of one or two line requests
      - smtbmc (bitwuzla), 1-induction
      - unbounded
-     - 22 s
+     - 19 s
 
 MSHR and memory ordering
 ========================
