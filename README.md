@@ -63,7 +63,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - A double-bit tag error in a way that is not pending can be found by more than one lookup: two writes to the set, the second sent after the first one's B, both got SLVERR before the way read as invalid. *Knighton-LLC interface* allows an error to be reported by every access that finds it before it is corrected, so the tests accept this, but it is worth a look.
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
 - Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
-- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
+- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 and at 4 slots, but at 4 slots only for bursts of one or two line requests (with four-line bursts a 4-slot buffer holds one burst at a time), and with two IDs.
 - Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
 - The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
 - Line and branch coverage (the 90% target) is not collected yet. The test plan's cover points are sampled in every top-level test and `python3 dv/top/cover_report.py <build folder>` merges and reports them, but no complete layout run of every top-level test has been merged, so the cover point target has not been measured.
@@ -71,6 +71,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off, and the kn_csr layout predates its split into four modules and has not been run again. kn_dist is laid out as its replicated part kn_dist_port (`make pnr UNIT=kn_dist_port`), which has not run yet. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
 - The full-size `make synth` of kn_top has not finished, so there are no full-size figures for the top, and of the units only kn_csr and kn_maint have been synthesized at the full size (`make synth UNIT=<unit> SIZE=full`, in *Synthesis and layout*). With the slice index a port, the slang front end still copied every instance (sixteen kn_slice modules with all their units), and a `make synth` of that spent 61 minutes reading the design. Hierarchical builds now turn on the front end's instance caching, with which the front end reads the full size with kn_slice and each unit once; a full run with it has not been made. Such a run will also stop at the flow's 4,096-bit memory check on kn_mshr's record table (64 x 74 bits, an unpacked array that the front end infers as a memory), the only inferred memory over the limit when the full size is read, unless the table is declared packed or the run is given `SYNTH_MEMORY_MAX_BITS=4736` as the kn_mshr unit build is.
 - `make gls` checks only kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run: the layout-size kn_top synthesis it needs has not been made. Its parts were tried on their own: Verilator with the cell models ran a kn_csr unit test on the kn_csr netlist, and with the RTL kn_top standing in for the netlist, syn/gls_top.py and the generated wrapper passed the smoke test, and the wrapper stops the build at another size.
+- kn_dist is to be laid out as its replicated part kn_dist_port, but one port is 96,077 cells at the layout size (`make synth UNIT=kn_dist_port SIZE=layout kn_dist_port_LISTS=rtl/dist.f HIERARCHICAL_UNITS=kn_dist_port`, worst slack 288 ps), against the 40,000-cell limit. The reorder buffer logic is 27,162 cells, the 64 x 64 atomic result table 22,061 (at exactly 4,096 bits the ASAP7 RAM wrapper keeps it in flops), and the two 4-line response data buffers 21,650. These buffers stay in flops at the depth of the credit loop (*Knighton-LLC microarchitecture*, Networks and credits). At the full size a port has 16 such buffers, so kn_dist would be far larger. The full-size `make synth UNIT=kn_dist` has not been run.
 - kn_mshr synthesizes only with `SYNTH_MEMORY_MAX_BITS=4736`, because its 64-entry record table is an unpacked array that Yosys takes for a memory.
 
 ## Layout
