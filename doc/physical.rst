@@ -3,7 +3,7 @@ Synthesis and layout
 
 The block is built for ASAP7 with the OpenROAD flow scripts, using the
 platform's fakeram and fakeregfile macros for the RAMs. The RAM wrappers
-``kn_ram_1rw`` and ``kn_ram_1r1w`` keep arrays of up to 4,096 bits in flops and
+``kn_ram_1rw`` and ``kn_ram_1r1w`` keep arrays of fewer than 4,096 bits in flops and
 tile anything larger from the macros (rtl/common_asap7.f). The full-size design
 is synthesized and timed as a whole. The layout build (two slices of 256 KiB
 and two request ports) is about 2 x 150,000 cells plus macros, which is more
@@ -504,7 +504,7 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - largest contributors
    * - ``kn_dist_port``
      - 96,077
-     - reorder buffer without its RAMs (24,818, with 2,344 more in its 128-way start arbiter), the atomic result table of the write tracker (22,061: 64 x 64 bits, which the ASAP7 wrapper keeps in flops because it is not over 4,096 bits), the two per-slice response data buffers (10,825 each for 4 x 521 bits), the rest of the tracker (10,657) and the write split (8,167)
+     - reorder buffer without its RAMs (24,818, with 2,344 more in its 128-way start arbiter), the atomic result table of the write tracker (22,061: 64 x 64 bits, which the ASAP7 wrapper kept in flops at that time because it was not over 4,096 bits; it now tiles one fakeregfile_64x64), the two per-slice response data buffers (10,825 each for 4 x 521 bits), the rest of the tracker (10,657) and the write split (8,167)
    * - ``kn_data``
      - 185,751
      - 576-bit datapaths: the read multiplexers over the 16 way RAMs of each bank, the row encoders and decoder, the fill merge line slots (2,408 flops) and the response FIFO (2,100 flops)

@@ -6,6 +6,8 @@
 // that their area does not show.
 package kn_asap7_ram_pkg;
 
+  // Arrays below this size stay in flops; a 64 x 64 table exactly fills one
+  // fakeregfile macro, so it is tiled
   localparam int unsigned FlopLimitBits = 4096;
   localparam longint unsigned MacroAllowance = 500;
 

@@ -26,7 +26,7 @@ module kn_ram_1r1w #(
   assign write_en = we_i && !pwr_down_i;
   assign read_en  = re_i && !pwr_down_i;
 
-  if (DEPTH * WIDTH <= kn_asap7_ram_pkg::FlopLimitBits) begin : g_flops
+  if (DEPTH * WIDTH < kn_asap7_ram_pkg::FlopLimitBits) begin : g_flops
     logic [WIDTH-1:0] array_q [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
