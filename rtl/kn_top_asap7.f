@@ -27,7 +27,11 @@ rtl/slice/kn_repl.sv
 rtl/slice/kn_stash.sv
 rtl/slice/kn_atomic.sv
 rtl/slice/kn_replay_q.sv
+rtl/slice/kn_tp_array.sv
+rtl/slice/kn_tp_correct.sv
 rtl/slice/kn_tp_decide.sv
+rtl/slice/kn_tp_commit.sv
+rtl/slice/kn_tp_errors.sv
 rtl/slice/kn_tagpipe.sv
 rtl/slice/kn_mshr_pkg.sv
 rtl/slice/kn_mshr.sv

@@ -60,7 +60,7 @@ UNITS = {
     "tagpipe": (
         [
             "slice/kn_tagpipe*.sv",
-            "slice/kn_tp_decide.sv",
+            "slice/kn_tp_*.sv",
             "slice/kn_tag_ram.sv",
             "slice/kn_replay_q.sv",
             "slice/kn_repl.sv",

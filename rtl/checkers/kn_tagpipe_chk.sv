@@ -1,5 +1,6 @@
 // Bound checker of kn_tagpipe: one way per line, occupancy against the tag
-// contents, quota on allocation, replay order and queue admission
+// contents, quota on allocation, replay order, queue admission and the tag
+// error FIFO
 module kn_tagpipe_chk
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
@@ -23,6 +24,10 @@ module kn_tagpipe_chk
     input logic                                       t3_valid_q,
     input kn_tp_part_t                                part_row_t3_q,
     input logic        [KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q,
+
+    // Tag error event FIFO
+    input logic       err_push,
+    input logic [2:0] err_count,
 
     // Replay queue
     input logic          [KN_REPLAY_DEPTH-1:0] queue_valid_q,
@@ -165,6 +170,11 @@ module kn_tagpipe_chk
       ingress_tagpipe_valid_i && !ingress_tagpipe_op_i.replayed && kn_op_port(
       ingress_tagpipe_op_i
   ) |-> tagpipe_ingress_admit_o);
+
+  // A tag error record always finds a free entry, because T3 replays a
+  // lookup whose record would not
+  a_err_fifo_never_overflows :
+  assert property (@(posedge clk_i) disable iff (check_off) err_push |-> err_count < 3'd4);
 
   a_fill_inval_never_replays :
   assert property (@(posedge clk_i) disable iff (check_off)

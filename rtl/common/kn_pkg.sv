@@ -225,7 +225,9 @@ package kn_pkg;
     KN_RPL_SET_PENDING   = 4'd8,
     KN_RPL_LINE_TRACKED  = 4'd9,
     KN_RPL_ORDER         = 4'd10,
-    KN_RPL_NO_ALLOC_MSHR = 4'd11
+    KN_RPL_NO_ALLOC_MSHR = 4'd11,
+    KN_RPL_ERR_FULL      = 4'd12,
+    KN_RPL_MON_BUSY      = 4'd13
   } kn_replay_e;
 
   // Tag entry as stored in a way RAM (tag width is a slice parameter, so

@@ -1,8 +1,15 @@
 // Exclusive monitors: 64 entries keyed by request port and AXI ID, each
 // holding one line. T2 looks them up, T3 corrects the lookup against the
-// sets and clears of the operations in T4 and T5, and T4 commits. A set
-// reuses the pair's own entry, else a free one, else the least recently set
-// entry, tracked by a rank per entry (0 is the oldest).
+// updates in T4 and T5, and T4 commits. A set reuses the pair's own entry,
+// else a free one, else the least recently set entry, tracked by a rank per
+// entry (0 is the oldest).
+//
+// An update that depends on a fill is deferred to the fill. An MSHR
+// remembers whether its primary is an exclusive read (set) and whether a
+// write, atomic or stash was allocated or merged into it (clear), and we
+// apply both when the entry retires after a good fill, set first. The cycle
+// before, busy_t3_o makes T3 replay any operation that would update a
+// monitor, so the deferred update takes the T4 slot alone.
 module kn_atomic
   import kn_pkg::*;
 (
@@ -15,35 +22,55 @@ module kn_atomic
     input  logic [     KN_ID_W-1:0] id_t2_i,
     output logic [KN_EXCL_MONS-1:0] match_t2_o,
 
-    // Check in T3 against the operations in T4 and T5
+    // Check in T3 against the updates in T4 and T5
     input  logic [KN_EXCL_MONS-1:0] match_t3_i,
+    input  logic [   KN_LINE_W-1:0] line_t3_i,
+    input  logic                    by_line_t3_i,
     input  logic [   KN_PORT_W-1:0] port_t3_i,
     input  logic [     KN_ID_W-1:0] id_t3_i,
     input  logic                    same_line_t4_i,
     input  logic                    same_line_t5_i,
-    input  logic                    set_t5_i,
-    input  logic                    clear_t5_i,
-    input  logic [   KN_PORT_W-1:0] port_t5_i,
-    input  logic [     KN_ID_W-1:0] id_t5_i,
-    input  logic [KN_EXCL_MONS-1:0] set_onehot_t5_i,
     output logic                    excl_ok_t3_o,
+    output logic                    busy_t3_o,
 
-    // Commit in T4
-    input  logic                    set_t4_i,
-    input  logic                    clear_t4_i,
-    input  logic [   KN_LINE_W-1:0] line_t4_i,
-    input  logic [   KN_PORT_W-1:0] port_t4_i,
-    input  logic [     KN_ID_W-1:0] id_t4_i,
-    output logic [KN_EXCL_MONS-1:0] set_onehot_t4_o
+    // Updates of the operation in T4
+    input logic                 set_t4_i,
+    input logic                 clear_t4_i,
+    input logic [KN_LINE_W-1:0] line_t4_i,
+    input logic [KN_PORT_W-1:0] port_t4_i,
+    input logic [  KN_ID_W-1:0] id_t4_i,
+
+    // Deferred updates, recorded per MSHR in T4
+    input logic                 alloc_t4_i,
+    input logic [KN_MSHR_W-1:0] alloc_idx_t4_i,
+    input logic                 alloc_set_t4_i,
+    input logic                 alloc_clear_t4_i,
+    input logic                 append_t4_i,
+    input logic [KN_MSHR_W-1:0] append_idx_t4_i,
+    input logic                 append_clear_t4_i,
+
+    // Fill outcome and retirement of an MSHR
+    input logic                 merge_done_i,
+    input logic [KN_MSHR_W-1:0] merge_done_idx_i,
+    input logic                 merge_err_i,
+    input logic                 retire_i,
+    input logic [KN_MSHR_W-1:0] retire_idx_i,
+    input logic [KN_LINE_W-1:0] retire_line_i,
+
+    // Monitor state, for the checker
+    output logic [KN_EXCL_MONS-1:0] valid_o
 );
 
   localparam int unsigned RankW = $clog2(KN_EXCL_MONS);
+  localparam int unsigned PairW = KN_PORT_W + KN_ID_W;
 
   logic [KN_EXCL_MONS-1:0] valid_q;
   logic [KN_EXCL_MONS-1:0][KN_PORT_W-1:0] port_q;
   logic [KN_EXCL_MONS-1:0][KN_ID_W-1:0] id_q;
   logic [KN_EXCL_MONS-1:0][KN_LINE_W-1:0] line_q;
   logic [KN_EXCL_MONS-1:0][RankW-1:0] rank_q;
+
+  assign valid_o = valid_q;
 
   // Lookup
   always_comb begin
@@ -53,47 +80,169 @@ module kn_atomic
     end
   end
 
-  // Entry that a set in T4 takes
+  // Deferred updates per MSHR: set and clear flags in flops, the pair of
+  // the exclusive read in a RAM read at retirement
+  logic [KN_MSHRS-1:0] defer_set_q;
+  logic [KN_MSHRS-1:0] defer_clear_q;
+  logic [KN_MSHRS-1:0] fill_ok_q;
+  logic [PairW-1:0] defer_pair;
+  logic defer_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_set_q   <= '0;
+      defer_clear_q <= '0;
+      fill_ok_q     <= '0;
+    end else begin
+      if (merge_done_i) begin
+        fill_ok_q[merge_done_idx_i] <= !merge_err_i;
+      end
+      if (append_t4_i && append_clear_t4_i) begin
+        defer_clear_q[append_idx_t4_i] <= 1'b1;
+      end
+      if (alloc_t4_i) begin
+        defer_set_q[alloc_idx_t4_i] <= alloc_set_t4_i;
+        defer_clear_q[alloc_idx_t4_i] <= alloc_clear_t4_i;
+        fill_ok_q[alloc_idx_t4_i] <= 1'b0;
+      end
+    end
+  end
+
+  kn_ram_1r1w #(
+      .DEPTH(KN_MSHRS),
+      .WIDTH(PairW)
+  ) u_pair_ram (
+      .clk_i     (clk_i),
+      .pwr_down_i(1'b0),
+      .we_i      (alloc_t4_i && alloc_set_t4_i),
+      .waddr_i   (alloc_idx_t4_i),
+      .wdata_i   ({port_t4_i, id_t4_i}),
+      .re_i      (retire_i),
+      .raddr_i   (retire_idx_i),
+      .rdata_o   (defer_pair)
+  );
+
+  assign defer_due = retire_i && fill_ok_q[retire_idx_i]
+      && (defer_set_q[retire_idx_i] || defer_clear_q[retire_idx_i]);
+  assign busy_t3_o = defer_due;
+
+  logic apply_q;
+  logic apply_set_q;
+  logic apply_clear_q;
+  logic [KN_LINE_W-1:0] apply_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      apply_q <= 1'b0;
+    end else begin
+      apply_q <= defer_due;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (defer_due) begin
+      apply_set_q   <= defer_set_q[retire_idx_i];
+      apply_clear_q <= defer_clear_q[retire_idx_i];
+      apply_line_q  <= retire_line_i;
+    end
+  end
+
+  // Update in the T4 slot: the deferred one or the operation's own. Both at
+  // once means a set followed by a clear of the same line.
+  logic set_t4;
+  logic clear_t4;
+  logic [KN_LINE_W-1:0] line_t4;
+  logic [KN_PORT_W-1:0] port_t4;
+  logic [KN_ID_W-1:0] id_t4;
+  logic same_line_t4;
+
+  always_comb begin
+    set_t4 = set_t4_i;
+    clear_t4 = clear_t4_i;
+    line_t4 = line_t4_i;
+    port_t4 = port_t4_i;
+    id_t4 = id_t4_i;
+    same_line_t4 = same_line_t4_i;
+    if (apply_q) begin
+      set_t4 = apply_set_q;
+      clear_t4 = apply_clear_q;
+      line_t4 = apply_line_q;
+      {port_t4, id_t4} = defer_pair;
+      same_line_t4 = by_line_t3_i && (apply_line_q == line_t3_i);
+    end
+  end
+
+  // Entry that a set takes
   logic [KN_EXCL_MONS-1:0] pair_t4;
   logic [KN_EXCL_MONS-1:0] oldest;
   logic [KN_EXCL_MONS-1:0] take_from;
   logic [KN_EXCL_MONS-1:0] take;
-  logic [KN_EXCL_MONS-1:0] line_t4;
+  logic [KN_EXCL_MONS-1:0] on_line_t4;
 
   always_comb begin
     for (int unsigned mon = 0; mon < KN_EXCL_MONS; mon++) begin
-      pair_t4[mon] = valid_q[mon] && (port_q[mon] == port_t4_i) && (id_q[mon] == id_t4_i);
-      line_t4[mon] = valid_q[mon] && (line_q[mon] == line_t4_i);
-      oldest[mon]  = rank_q[mon] == '0;
+      pair_t4[mon] = valid_q[mon] && (port_q[mon] == port_t4) && (id_q[mon] == id_t4);
+      on_line_t4[mon] = valid_q[mon] && (line_q[mon] == line_t4);
+      oldest[mon] = rank_q[mon] == '0;
     end
   end
 
   assign take_from = (pair_t4 != '0) ? pair_t4 : ((valid_q != '1) ? ~valid_q : oldest);
   assign take = take_from & ~(take_from - 1'b1);
-  assign set_onehot_t4_o = set_t4_i ? take : '0;
 
-  // Check: replay the effects of the T5 and then the T4 operation
+  // T5 copy of the update for the T3 check
+  logic set_t5_q;
+  logic clear_t5_q;
+  logic deferred_t5_q;
+  logic [KN_LINE_W-1:0] line_t5_q;
+  logic [KN_PORT_W-1:0] port_t5_q;
+  logic [KN_ID_W-1:0] id_t5_q;
+  logic [KN_EXCL_MONS-1:0] take_t5_q;
+  logic same_line_t5;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_t5_q <= 1'b0;
+      clear_t5_q <= 1'b0;
+      deferred_t5_q <= 1'b0;
+    end else begin
+      set_t5_q <= set_t4;
+      clear_t5_q <= clear_t4;
+      deferred_t5_q <= apply_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    line_t5_q <= line_t4;
+    port_t5_q <= port_t4;
+    id_t5_q   <= id_t4;
+    take_t5_q <= take;
+  end
+
+  assign same_line_t5 = deferred_t5_q ? (by_line_t3_i && (line_t5_q == line_t3_i)) : same_line_t5_i;
+
+  // Check: apply the T5 and then the T4 update to the T2 lookup
   logic [KN_EXCL_MONS-1:0] after_t5;
   logic [KN_EXCL_MONS-1:0] after_t4;
 
   always_comb begin
     after_t5 = match_t3_i;
-    if (clear_t5_i && same_line_t5_i) begin
+    if (clear_t5_q && same_line_t5) begin
       after_t5 = '0;
     end
-    if (set_t5_i) begin
-      after_t5 = after_t5 & ~set_onehot_t5_i;
-      if ((port_t5_i == port_t3_i) && (id_t5_i == id_t3_i) && same_line_t5_i) begin
-        after_t5 = after_t5 | set_onehot_t5_i;
+    if (set_t5_q) begin
+      after_t5 = after_t5 & ~take_t5_q;
+      if (!clear_t5_q && (port_t5_q == port_t3_i) && (id_t5_q == id_t3_i) && same_line_t5) begin
+        after_t5 = after_t5 | take_t5_q;
       end
     end
     after_t4 = after_t5;
-    if (clear_t4_i && same_line_t4_i) begin
+    if (clear_t4 && same_line_t4) begin
       after_t4 = '0;
     end
-    if (set_t4_i) begin
+    if (set_t4) begin
       after_t4 = after_t4 & ~take;
-      if ((port_t4_i == port_t3_i) && (id_t4_i == id_t3_i) && same_line_t4_i) begin
+      if (!clear_t4 && (port_t4 == port_t3_i) && (id_t4 == id_t3_i) && same_line_t4) begin
         after_t4 = after_t4 | take;
       end
     end
@@ -102,33 +251,17 @@ module kn_atomic
   assign excl_ok_t3_o = after_t4 != '0;
 
   // Commit
+  logic [KN_EXCL_MONS-1:0] cleared;
+  logic [KN_EXCL_MONS-1:0] taken;
+
+  assign cleared = clear_t4 ? on_line_t4 : '0;
+  assign taken   = (set_t4 && !clear_t4) ? take : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else if (set_t4_i || clear_t4_i) begin
-      valid_q <= (valid_q & ~(clear_t4_i ? line_t4 : '0)) | (set_t4_i ? take : '0);
-    end
-  end
-
-  for (genvar mon = 0; mon < KN_EXCL_MONS; mon++) begin : g_mon
-    always_ff @(posedge clk_i) begin
-      if (set_t4_i && take[mon]) begin
-        port_q[mon] <= port_t4_i;
-        id_q[mon]   <= id_t4_i;
-        line_q[mon] <= line_t4_i;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        rank_q[mon] <= RankW'(mon);
-      end else if (set_t4_i) begin
-        if (take[mon]) begin
-          rank_q[mon] <= '1;
-        end else if (rank_q[mon] > rank_q[set_index]) begin
-          rank_q[mon] <= rank_q[mon] - 1'b1;
-        end
-      end
+    end else if (set_t4 || clear_t4) begin
+      valid_q <= (valid_q & ~cleared & ~((set_t4 && clear_t4) ? take : '0)) | taken;
     end
   end
 
@@ -139,6 +272,28 @@ module kn_atomic
     for (int unsigned mon = 0; mon < KN_EXCL_MONS; mon++) begin
       if (take[mon]) begin
         set_index = RankW'(mon);
+      end
+    end
+  end
+
+  for (genvar mon = 0; mon < KN_EXCL_MONS; mon++) begin : g_mon
+    always_ff @(posedge clk_i) begin
+      if (set_t4 && take[mon]) begin
+        port_q[mon] <= port_t4;
+        id_q[mon]   <= id_t4;
+        line_q[mon] <= line_t4;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rank_q[mon] <= RankW'(mon);
+      end else if (set_t4) begin
+        if (take[mon]) begin
+          rank_q[mon] <= '1;
+        end else if (rank_q[mon] > rank_q[set_index]) begin
+          rank_q[mon] <= rank_q[mon] - 1'b1;
+        end
       end
     end
   end

@@ -210,11 +210,7 @@ module kn_slice
   logic                      [              KN_MSHR_W-1:0] data_mshr_merge_idx;
   logic                                                    data_mshr_sec_pop;
   logic                                                    data_mshr_merge_done;
-  // kn_mshr retires closed lists in the order they closed, so it needs no
-  // index with the merge result
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                      [              KN_MSHR_W-1:0] data_mshr_merge_done_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                    data_mshr_merge_err;
   logic                                                    data_mem_wb_valid;
   kn_wb_data_t                                             data_mem_wb;
@@ -349,6 +345,9 @@ module kn_slice
       .mshr_tagpipe_retire_i          (mshr_tagpipe_retire),
       .mshr_tagpipe_retire_idx_i      (mshr_tagpipe_retire_idx),
       .mshr_tagpipe_retire_line_i     (mshr_tagpipe_retire_line),
+      .data_tagpipe_merge_done_i      (data_mshr_merge_done),
+      .data_tagpipe_merge_done_idx_i  (data_mshr_merge_done_idx),
+      .data_tagpipe_merge_err_i       (data_mshr_merge_err),
       .mem_tagpipe_fill_i             (mem_tagpipe_fill),
       .mem_tagpipe_wb_freed_i         (mem_tagpipe_wb_freed),
       .mem_tagpipe_trk_freed_i        (mem_tagpipe_trk_freed),

@@ -69,9 +69,11 @@ package kn_tagpipe_pkg;
     kn_resp_e                ack_resp;
     logic                    wdb_free;
     logic                    miss_token;
-    // exclusive monitors
+    // exclusive monitors, now or when the fill is good
     logic                    mon_set;
     logic                    mon_clear;
+    logic                    mon_defer_set;
+    logic                    mon_defer_clear;
     // counters
     logic                    occ_inc;
     logic [KN_PART_W-1:0]    occ_inc_part;

@@ -1,89 +1,61 @@
-// T3 decision of the tag pipeline. It corrects the T2 lookups against the
-// operations then in T4, T5 and T6, applies the request policy, picks the
-// victim through kn_repl and produces the commit record for T4 together with
-// the new tag entries. Hazards and missing resources end in a replay.
+// T3 decision of the tag pipeline. It takes the T2 lookups as corrected by
+// kn_tp_correct, applies the request policy, picks the victim through
+// kn_repl and produces the commit record for T4 together with the new tag
+// entries. Hazards and missing resources end in a replay.
 module kn_tp_decide
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
 #(
     parameter int unsigned NUM_SETS = KN_NUM_SETS,
     localparam int unsigned SET_W = $clog2(NUM_SETS),
-    localparam int unsigned RspCntW = $clog2(KN_RSP_FIFO_DEPTH) + 1,
     localparam int unsigned TAG_W = KN_LINE_W - SET_W
 ) (
-    // Operation in T3 and its T2 results
-    input logic                             valid_i,
-    input kn_pipe_op_t                      op_i,
-    input kn_replay_e                       last_cause_i,
-    input kn_maint_cmd_t                    maint_cmd_i,
-    input kn_tp_entry_t  [     KN_WAYS-1:0] entry_i,
-    input logic          [     KN_WAYS-1:0] ce_i,
-    input logic          [     KN_WAYS-1:0] ue_i,
-    input logic          [     KN_WAYS-1:0] hit_i,
-    input logic          [KN_TP_RRIP_W-1:0] rrip_i,
-    input logic                             queue_match_i,
-    input logic                             behind_older_i,
-    input logic                             older_ahead_t4_i,
-    input logic                             older_ahead_t5_i,
+    // Operation in T3
+    input logic          valid_i,
+    input kn_pipe_op_t   op_i,
+    input kn_maint_cmd_t maint_cmd_i,
 
-    // Same line and same set as the operations in T4, T5 and T6
-    input logic same_line_t4_i,
-    input logic same_line_t5_i,
-    input logic same_set_t4_i,
-    input logic same_set_t5_i,
-    input logic same_set_t6_i,
+    // Corrected lookups
+    input kn_tp_entry_t [     KN_WAYS-1:0] entry_i,
+    input logic         [     KN_WAYS-1:0] ce_i,
+    input logic         [     KN_WAYS-1:0] ue_i,
+    input logic         [     KN_WAYS-1:0] hit_i,
+    input logic         [     KN_WAYS-1:0] pending_i,
+    input logic         [     KN_WAYS-1:0] ue_lost_i,
+    input logic         [KN_TP_RRIP_W-1:0] rrip_i,
+    input logic                            mshr_hit_i,
+    input logic         [   KN_MSHR_W-1:0] mshr_idx_i,
+    input logic                            mshr_no_alloc_i,
+    input logic                            mshr_wr_reserved_i,
+    input logic                            mshr_merging_i,
+    input logic         [      KN_SEC_W:0] sec_count_i,
+    input logic                            trk_hit_i,
+    input logic                            wb_hit_i,
+    input logic                            fwd_i,
+    input logic         [     KN_WB_W-1:0] fwd_idx_i,
+    input logic         [     KN_WAYS-1:0] locked_i,
+    input logic                            order_replay_i,
+    input logic                            mshr_avail_i,
+    input logic                            wb_avail_i,
+    input logic                            trk_avail_i,
+    input logic                            rsp_avail_i,
+    input logic                            ack_avail_i,
+    input logic                            excl_ok_i,
 
-    // Older operations
-    input kn_tp_dec_t                   dec_t4_i,
-    input kn_tp_entry_t [  KN_WAYS-1:0] entry_t4_i,
-    input logic         [KN_MSHR_W-1:0] mshr_alloc_idx_t4_i,
-    input kn_tp_dec_t                   dec_t5_i,
-    input kn_tp_dec_t                   dec_t6_i,
+    // Ways off or being rewritten, and no room for an error record
+    input logic [KN_WAYS-1:0] way_off_i,
+    input logic               err_full_i,
 
-    // MSHR answer of T2
-    input logic                           mshr_hit_i,
-    input logic           [KN_MSHR_W-1:0] mshr_idx_i,
-    input logic                           mshr_no_alloc_i,
-    input logic                           mshr_wr_reserved_i,
-    input logic                           mshr_merging_i,
-    input logic           [   KN_SEC_W:0] mshr_sec_count_i,
-    input logic           [  KN_WAYS-1:0] mshr_pending_ways_i,
-    input kn_mshr_alloc_t [  KN_WAYS-1:0] mshr_pending_info_i,
-    input logic           [  KN_MSHR_W:0] mshr_free_count_i,
-
-    // Write-back and tracking answer of T2
-    input logic               mem_wb_hit_i,
-    input logic               mem_wb_fwd_i,
-    input logic [KN_WB_W-1:0] mem_wb_fwd_idx_i,
-    input logic               mem_trk_hit_i,
-    input logic [  KN_WB_W:0] mem_wb_free_count_i,
-    input logic [KN_MTRK_W:0] mem_trk_free_count_i,
-
-    // RMW locks of T2, exclusive check, response space (this cycle)
-    input logic [KN_WAYS-1:0] locked_i,
-    input logic               excl_ok_i,
-    input logic [RspCntW-1:0] rsp_free_i,
-    input logic [RspCntW-1:0] ack_free_i,
-    input logic               merge_wait_i,
-
-    // Resource reservations for the oldest waiters
-    input logic [KN_RSV_NUM-1:0]               rsv_valid_i,
-    input logic [KN_RSV_NUM-1:0][KN_AGE_W-1:0] rsv_age_i,
-
-    // Way state
-    input logic [KN_WAYS-1:0] pwr_down_i,
-    input logic [KN_WAYS-1:0] way_busy_i,
+    // A deferred monitor update takes the next T4 slot
+    input logic mon_busy_i,
 
     // Victim choice in kn_repl
-    output kn_tp_entry_t [     KN_WAYS-1:0] repl_entry_o,
-    output logic         [KN_TP_RRIP_W-1:0] repl_rrip_o,
-    output logic         [     KN_WAYS-1:0] repl_pending_o,
-    output logic                            repl_need_clean_o,
-    output logic         [   KN_RRPV_W-1:0] repl_insert_o,
-    input  logic                            repl_alloc_i,
-    input  logic                            repl_evict_i,
-    input  logic         [    KN_WAY_W-1:0] repl_way_i,
-    input  logic         [KN_TP_RRIP_W-1:0] repl_rrip_i,
+    output logic                    repl_need_clean_o,
+    output logic [   KN_RRPV_W-1:0] repl_insert_o,
+    input  logic                    repl_alloc_i,
+    input  logic                    repl_evict_i,
+    input  logic [    KN_WAY_W-1:0] repl_way_i,
+    input  logic [KN_TP_RRIP_W-1:0] repl_rrip_i,
 
     // Stash policy in kn_stash
     output logic stash_hit_o,
@@ -100,178 +72,63 @@ module kn_tp_decide
 
   logic [SET_W-1:0] set;
   logic [KN_LINE_W-1:0] tag;
-
-  assign set = op_i.line[SET_W-1:0];
-  assign tag = op_i.line >> SET_W;
-
-  // Pending ways, corrected by the allocations in T4 and T5
-  logic [KN_WAYS-1:0] pending;
-
-  always_comb begin
-    pending = mshr_pending_ways_i;
-    if (same_set_t4_i && dec_t4_i.mshr_alloc && !dec_t4_i.alloc.no_alloc) begin
-      pending[dec_t4_i.alloc.way] = 1'b1;
-    end
-    if (same_set_t5_i && dec_t5_i.mshr_alloc && !dec_t5_i.alloc.no_alloc) begin
-      pending[dec_t5_i.alloc.way] = 1'b1;
-    end
-  end
-
-  // Tag entries: the write of T4, then repair of pending ways from the MSHR
   kn_tp_entry_t [KN_WAYS-1:0] entry;
   logic [KN_WAYS-1:0] ce;
   logic [KN_WAYS-1:0] ue;
   logic [KN_WAYS-1:0] hit;
-
-  always_comb begin
-    for (int unsigned way = 0; way < KN_WAYS; way++) begin
-      entry[way] = entry_i[way];
-      ce[way] = ce_i[way];
-      ue[way] = ue_i[way];
-      hit[way] = hit_i[way];
-      if (same_set_t4_i && dec_t4_i.tag_we[way]) begin
-        entry[way] = entry_t4_i[way];
-        ce[way] = 1'b0;
-        ue[way] = 1'b0;
-        hit[way] = entry[way].valid && (entry[way].tag == tag);
-      end else if (ue_i[way] && pending[way]) begin
-        entry[way] = '0;
-        entry[way].valid = 1'b1;
-        entry[way].dirty = 1'b1;
-        entry[way].stash = mshr_pending_info_i[way].stash;
-        entry[way].part = mshr_pending_info_i[way].part;
-        entry[way].tag = mshr_pending_info_i[way].line >> SET_W;
-        hit[way] = entry[way].tag == tag;
-      end
-      if (pwr_down_i[way] || way_busy_i[way]) begin
-        entry[way] = '0;
-        ce[way] = 1'b0;
-        ue[way] = 1'b0;
-        hit[way] = 1'b0;
-      end
-    end
-  end
-
+  logic [KN_WAYS-1:0] pending;
   logic [KN_WAYS-1:0] ue_lost;
-  logic ue_error;
-
-  assign ue_lost  = ue & ~pending;
-  assign ue_error = ue_lost != '0;
-
   logic [KN_TP_RRIP_W-1:0] rrip;
+  logic [KN_WAYS-1:0] locked;
+  logic ue_error;
+  logic fill_inval;
 
-  assign rrip = (same_set_t4_i && dec_t4_i.rrip_we) ? dec_t4_i.rrip : rrip_i;
+  assign set = op_i.line[SET_W-1:0];
+  assign tag = op_i.line >> SET_W;
+  assign entry = entry_i;
+  assign ce = ce_i;
+  assign ue = ue_i;
+  assign hit = hit_i;
+  assign pending = pending_i;
+  assign ue_lost = ue_lost_i;
+  assign ue_error = ue_lost != '0;
+  assign rrip = rrip_i;
+  assign locked = locked_i;
+  assign fill_inval = op_i.op == KN_OP_FILL_INVAL;
 
-  // MSHR answer corrected by the commits in T5 and then T4
+  // Corrected lookups under their short names
   logic mshr_hit;
   logic [KN_MSHR_W-1:0] mshr_idx;
   logic mshr_no_alloc;
   logic mshr_wr_reserved;
   logic mshr_merging;
   logic [KN_SEC_W:0] sec_count;
-  logic [KN_MSHR_W:0] mshr_free;
-
-  always_comb begin
-    mshr_hit = mshr_hit_i;
-    mshr_idx = mshr_idx_i;
-    mshr_no_alloc = mshr_no_alloc_i;
-    mshr_wr_reserved = mshr_wr_reserved_i;
-    mshr_merging = mshr_merging_i;
-    sec_count = mshr_sec_count_i;
-    if (same_line_t5_i && dec_t5_i.mshr_alloc) begin
-      mshr_hit = 1'b1;
-      mshr_idx = dec_t5_i.mshr_idx;
-      mshr_no_alloc = dec_t5_i.alloc.no_alloc;
-      mshr_wr_reserved = dec_t5_i.alloc.wr_reserved;
-      mshr_merging = 1'b0;
-      sec_count = 1;
-    end else if (same_line_t5_i && dec_t5_i.mshr_append) begin
-      sec_count = sec_count + 1'b1;
-    end
-    if (same_line_t4_i && dec_t4_i.mshr_alloc) begin
-      mshr_hit = 1'b1;
-      mshr_idx = mshr_alloc_idx_t4_i;
-      mshr_no_alloc = dec_t4_i.alloc.no_alloc;
-      mshr_wr_reserved = dec_t4_i.alloc.wr_reserved;
-      mshr_merging = 1'b0;
-      sec_count = 1;
-    end else if (same_line_t4_i && dec_t4_i.mshr_append) begin
-      sec_count = sec_count + 1'b1;
-    end
-    mshr_free = mshr_free_count_i - (KN_MSHR_W + 1)'(dec_t4_i.mshr_alloc)
-        - (KN_MSHR_W + 1)'(dec_t5_i.mshr_alloc);
-  end
-
-  // Write-back and tracking corrected by memory writes of T4 and T5 to the
-  // line. A fresh entry is never forwarded from, so the miss waits for its B.
   logic wb_hit;
   logic trk_hit;
   logic fwd;
-  logic [KN_WB_W:0] wb_free;
-  logic [KN_MTRK_W:0] trk_free;
-  logic new_write;
-
-  assign new_write = (dec_t4_i.mem_alloc && (dec_t4_i.mem_line == op_i.line))
-      || (dec_t5_i.mem_alloc && (dec_t5_i.mem_line == op_i.line));
-  assign wb_hit = mem_wb_hit_i || new_write;
-  assign trk_hit = mem_trk_hit_i || new_write;
-  assign fwd = mem_wb_fwd_i && !new_write;
-  assign wb_free = mem_wb_free_count_i - (KN_WB_W + 1)'(dec_t4_i.mem_alloc)
-      - (KN_WB_W + 1)'(dec_t5_i.mem_alloc);
-  assign trk_free = mem_trk_free_count_i - (KN_MTRK_W + 1)'(dec_t4_i.mem_alloc)
-      - (KN_MTRK_W + 1)'(dec_t5_i.mem_alloc);
-
-  // RMW locks of the issues in T4, T5 and T6
-  logic [KN_WAYS-1:0] locked;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Reads only the issue fields of a commit record
-  function automatic logic rmw_issue(input kn_tp_dec_t dec);
-    return dec.data_valid && (dec.dop inside {KN_DOP_RMW, KN_DOP_ECC_FIX});
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    locked = locked_i;
-    if (same_set_t4_i && rmw_issue(dec_t4_i)) locked[dec_t4_i.way] = 1'b1;
-    if (same_set_t5_i && rmw_issue(dec_t5_i)) locked[dec_t5_i.way] = 1'b1;
-    if (same_set_t6_i && rmw_issue(dec_t6_i)) locked[dec_t6_i.way] = 1'b1;
-  end
-
-  // Per-line order by age: behind an older replay-queue entry, behind an
-  // older operation replayed from T4 or T5, or ahead of an older replay in
-  // T1 or T2. A replayed operation can re-enter ahead of older ones of its
-  // line, and only age decides which of them may commit.
   logic order_replay;
-
-  assign order_replay = kn_op_by_line(
-      op_i
-  ) && (queue_match_i || behind_older_i || (same_line_t4_i && older_ahead_t4_i && dec_t4_i.replay)
-        || (same_line_t5_i && older_ahead_t5_i && dec_t5_i.replay));
-
-  // Resources, one entry of each kept for the oldest waiter
-  function automatic logic reserved_for_other(input kn_rsv_e resource, input kn_replay_e own_cause);
-    kn_replay_e cause;
-    unique case (resource)
-      KN_RSV_MSHR: cause = KN_RPL_MSHR_FULL;
-      KN_RSV_WB: cause = KN_RPL_WB_FULL;
-      default: cause = KN_RPL_MTRK_FULL;
-    endcase
-    return rsv_valid_i[resource]
-        && !(op_i.replayed && (own_cause == cause) && (op_i.age == rsv_age_i[resource]));
-  endfunction
-
   logic mshr_avail;
   logic wb_avail;
   logic trk_avail;
   logic rsp_avail;
   logic ack_avail;
 
-  assign mshr_avail = mshr_free > (reserved_for_other(KN_RSV_MSHR, last_cause_i) ? 1 : 0);
-  assign wb_avail   = wb_free > (reserved_for_other(KN_RSV_WB, last_cause_i) ? 1 : 0);
-  assign trk_avail  = trk_free > (reserved_for_other(KN_RSV_MTRK, last_cause_i) ? 1 : 0);
-  assign rsp_avail  = !merge_wait_i && ((rsp_free_i - RspCntW'(dec_t4_i.rsp_reserve)) != '0);
-  assign ack_avail  = !merge_wait_i && ((ack_free_i - RspCntW'(dec_t4_i.ack_reserve)) != '0);
+  assign mshr_hit = mshr_hit_i;
+  assign mshr_idx = mshr_idx_i;
+  assign mshr_no_alloc = mshr_no_alloc_i;
+  assign mshr_wr_reserved = mshr_wr_reserved_i;
+  assign mshr_merging = mshr_merging_i;
+  assign sec_count = sec_count_i;
+  assign wb_hit = wb_hit_i;
+  assign trk_hit = trk_hit_i;
+  assign fwd = fwd_i;
+  assign order_replay = order_replay_i;
+  assign mshr_avail = mshr_avail_i;
+  assign wb_avail = wb_avail_i;
+  assign trk_avail = trk_avail_i;
+  assign rsp_avail = rsp_avail_i;
+  assign ack_avail = ack_avail_i;
+
 
   // Hit way
   logic hit_any;
@@ -309,9 +166,6 @@ module kn_tp_decide
   assign maint_line = op_i.op inside {KN_OP_CLEAN, KN_OP_INVAL, KN_OP_CLEAN_INVAL};
   assign no_alloc_hint = op_i.hint == KN_HINT_NO_ALLOC;
 
-  assign repl_entry_o = entry;
-  assign repl_rrip_o = rrip;
-  assign repl_pending_o = pending;
   assign repl_need_clean_o = write || atomic;
 
   always_comb begin
@@ -339,6 +193,11 @@ module kn_tp_decide
   logic alloc_wanted;
   logic maint_clean;
   logic maint_inval;
+  logic err_hold;
+
+  // Errors found with no room for their record: the lookup is replayed and
+  // leaves nothing behind, and finds the errors again when it returns
+  assign err_hold = err_full_i && !fill_inval && ((ce | ue) != '0);
 
   assign maint_clean = op_i.op inside {KN_OP_CLEAN, KN_OP_CLEAN_INVAL};
   assign maint_inval = op_i.op inside {KN_OP_INVAL, KN_OP_CLEAN_INVAL};
@@ -387,7 +246,9 @@ module kn_tp_decide
     dec.way = act_way;
     dec.ack_resp = KN_RESP_OKAY;
 
-    if (kn_op_port(op_i)) begin
+    if (err_hold) begin
+      hazard = KN_RPL_ERR_FULL;
+    end else if (kn_op_port(op_i)) begin
       if (order_replay) begin
         hazard = KN_RPL_ORDER;
       end else if (ue_error) begin
@@ -410,6 +271,10 @@ module kn_tp_decide
         dec.count_miss = !hit_any;
         if (mshr_hit && mshr_merging) begin
           hazard = KN_RPL_MSHR_MERGE;
+        end else if (mshr_hit && op_i.excl) begin
+          // An exclusive access waits until the fill of its line is done and
+          // the monitor updates that depend on it are made
+          hazard = KN_RPL_MSHR_MERGE;
         end else if (mshr_hit && (write || atomic) && mshr_no_alloc && !mshr_wr_reserved) begin
           hazard = KN_RPL_NO_ALLOC_MSHR;
         end else if (excl_fail) begin
@@ -425,9 +290,7 @@ module kn_tp_decide
           end else begin
             dec.mshr_append = 1'b1;
             dec.mshr_idx = mshr_idx;
-            dec.sec_excl = op_i.excl;
-            dec.mon_set = read && op_i.excl;
-            dec.mon_clear = write || atomic;
+            dec.mon_defer_clear = write || atomic;
             if ((write || atomic) && hit_any && !hit_entry.dirty) begin
               new_entry[hit_way].dirty = 1'b1;
               change_we[hit_way] = 1'b1;
@@ -496,8 +359,6 @@ module kn_tp_decide
           dec.occ_dec0_part = entry[repl_way_i].part;
           dec.stash_dec0 = entry[repl_way_i].valid && entry[repl_way_i].stash;
           dec.stash_dec0_part = entry[repl_way_i].part;
-          dec.mon_set = read && op_i.excl;
-          dec.mon_clear = write || atomic;
           if (entry[repl_way_i].valid && entry[repl_way_i].dirty) begin
             need_mem = 1'b1;
             dec.mem_alloc = 1'b1;
@@ -515,20 +376,23 @@ module kn_tp_decide
             dec.ack_resp = op_i.excl ? KN_RESP_EXOKAY : KN_RESP_OKAY;
             dec.data_valid = 1'b1;
             dec.dop = KN_DOP_WRITE_FULL;
+            dec.mon_clear = 1'b1;
           end else begin
             need_mshr = 1'b1;
             dec.mshr_alloc = 1'b1;
             dec.sec_excl = op_i.excl;
+            dec.mon_defer_set = read && op_i.excl;
+            dec.mon_defer_clear = write || atomic;
             dec.alloc.line = op_i.line;
             dec.alloc.way = repl_way_i;
             dec.alloc.part = op_i.part;
             dec.alloc.dirty = write || atomic;
             dec.alloc.stash = stash_i;
             dec.alloc.fwd = fwd;
-            dec.alloc.fwd_idx = mem_wb_fwd_idx_i;
+            dec.alloc.fwd_idx = fwd_idx_i;
             dec.alloc.wait_wb = trk_hit && !fwd;
             dec.fwd_pin = fwd;
-            dec.fwd_idx = mem_wb_fwd_idx_i;
+            dec.fwd_idx = fwd_idx_i;
           end
         end else begin
           // Miss served without allocation, after evicting an own line when
@@ -554,8 +418,6 @@ module kn_tp_decide
               dec.victim = 1'b1;
             end
           end
-          dec.mon_set   = read && op_i.excl;
-          dec.mon_clear = write || atomic;
           if (write) begin
             // Written around to memory
             need_mem = 1'b1;
@@ -569,18 +431,21 @@ module kn_tp_decide
             dec.data_valid = 1'b1;
             dec.dop = KN_DOP_WRITE_AROUND;
             dec.victim = 1'b0;
+            dec.mon_clear = 1'b1;
           end else begin
             need_mshr = 1'b1;
             dec.mshr_alloc = 1'b1;
             dec.sec_excl = op_i.excl;
+            dec.mon_defer_set = read && op_i.excl;
+            dec.mon_defer_clear = atomic;
             dec.alloc.line = op_i.line;
             dec.alloc.no_alloc = 1'b1;
             dec.alloc.part = op_i.part;
             dec.alloc.fwd = fwd;
-            dec.alloc.fwd_idx = mem_wb_fwd_idx_i;
+            dec.alloc.fwd_idx = fwd_idx_i;
             dec.alloc.wait_wb = trk_hit && !fwd;
             dec.fwd_pin = fwd;
-            dec.fwd_idx = mem_wb_fwd_idx_i;
+            dec.fwd_idx = fwd_idx_i;
             if (atomic) begin
               need_mem = 1'b1;
               dec.mem_alloc = 1'b1;
@@ -653,6 +518,8 @@ module kn_tp_decide
         hazard = KN_RPL_MTRK_FULL;
       end else if ((need_rsp && !rsp_avail) || (need_ack && !ack_avail)) begin
         hazard = KN_RPL_RSP_FULL;
+      end else if (mon_busy_i && (dec.mon_set || dec.mon_clear)) begin
+        hazard = KN_RPL_MON_BUSY;
       end
     end
 
@@ -677,6 +544,8 @@ module kn_tp_decide
       dec.miss_token = 1'b0;
       dec.mon_set = 1'b0;
       dec.mon_clear = 1'b0;
+      dec.mon_defer_set = 1'b0;
+      dec.mon_defer_clear = 1'b0;
       dec.occ_inc = 1'b0;
       dec.occ_dec0 = 1'b0;
       dec.stash_inc = 1'b0;
@@ -694,22 +563,23 @@ module kn_tp_decide
     // Uncorrectable ways outside pending lines are invalidated, pending ones
     // repaired, and corrected ways written back, whatever the outcome
     for (int unsigned way = 0; way < KN_WAYS; way++) begin
-      if (ue_lost[way]) begin
+      if (ue_lost[way] && !err_hold) begin
         new_entry[way] = '0;
       end
     end
-    dec.occ_dec1 = valid_i && ue_error && entry[lost_way].valid;
+    dec.occ_dec1 = valid_i && !err_hold && ue_error && entry[lost_way].valid;
     dec.occ_dec1_part = entry[lost_way].part;
-    dec.stash_dec1 = valid_i && ue_error && entry[lost_way].valid && entry[lost_way].stash;
+    dec.stash_dec1 = valid_i && !err_hold && ue_error && entry[lost_way].valid
+        && entry[lost_way].stash;
     dec.stash_dec1_part = entry[lost_way].part;
-    dec.err_ce = valid_i ? ce : '0;
-    dec.err_ue = valid_i ? ue : '0;
+    dec.err_ce = (valid_i && !err_hold && !fill_inval) ? ce : '0;
+    dec.err_ue = (valid_i && !err_hold && !fill_inval) ? ue : '0;
 
     // Ways written: changes of a committed operation and ECC fixes
-    dec.tag_we = valid_i ? ((change_we | fix_we) & ~pwr_down_i & ~way_busy_i) : '0;
+    dec.tag_we = valid_i ? ((change_we | fix_we) & ~way_off_i) : '0;
   end
 
-  assign fix_we  = ce | ue;
+  assign fix_we  = err_hold ? '0 : (ce | ue);
   assign dec_o   = dec;
   assign entry_o = new_entry;
 

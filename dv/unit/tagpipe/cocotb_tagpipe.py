@@ -8,7 +8,7 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from tagpipe_env import Env
-from tagpipe_types import HINT
+from tagpipe_types import HINT, INJECT
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
 
@@ -237,4 +237,118 @@ async def way_power_cycle_under_traffic(dut):
     power.cancel()
     await env.check_counters([0])
     assert not env.err_events, f"tag error events without an injection: {env.err_events[:3]}"
+    env.finish()
+
+
+@cocotb.test()
+async def inject_request_held(dut):
+    """The register block holds its request until it sees the done pulse; one
+    arming flips exactly one tag write, however long the request is held."""
+    env = Env(dut, NUM_SETS, seed=9)
+    await env.reset()
+    done_pulses = 0
+    for hold in (1, 3, 12):
+        lines = [env.line(11, 1000 + 16 * hold + t) for t in range(4)]
+        await FallingEdge(dut.clk_i)
+        dut.csr_inject_i.value = 1
+        dut.csr_inject_cfg_i.value = INJECT.pack(tag=1, double_bit=0, bit0=5, bit1=0)
+        env.inject_kind = "ce"
+        for line in lines:
+            env.op("WRITE", line, full=True)
+        seen = 0
+        for _ in range(400):
+            await FallingEdge(dut.clk_i)
+            if int(dut.tagpipe_csr_inject_done_o.value):
+                seen += 1
+                # The request drops only after the done pulse, as the register block does
+                for _ in range(hold):
+                    await FallingEdge(dut.clk_i)
+                    seen += int(dut.tagpipe_csr_inject_done_o.value)
+                dut.csr_inject_i.value = 0
+                break
+        await env.drain()
+        done_pulses += seen
+        assert seen == 1, f"request held {hold} cycles after done: {seen} flips"
+        # Reading the lines back finds exactly the one flipped way
+        for line in lines:
+            env.op("READ", line)
+        await env.drain()
+    kinds = [e["kind"] for e in env.err_events]
+    assert kinds == [2, 2, 2], f"tag error events {env.err_events}"
+    assert done_pulses == 3
+    await env.check_counters([0])
+    env.finish()
+
+
+@cocotb.test()
+async def tag_error_events_backpressure(dut):
+    """More tag errors than the event FIFO holds while the error log is not
+    ready: every error is reported once, none is dropped."""
+    env = Env(dut, NUM_SETS, seed=10)
+    await env.reset()
+    lines = [env.line(s, 1200 + s) for s in range(12)]
+    for index, line in enumerate(lines):
+        await env.inject(False, 3 + index, 0)
+        env.op("WRITE", line, full=True)
+        await env.drain()
+    env.err_ready = 0
+    for line in lines:
+        env.op("READ", line)
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+    env.err_ready = 1
+    await env.drain()
+    sets = sorted(e["set"] for e in env.err_events)
+    assert sets == sorted(line & (NUM_SETS - 1) for line in lines), f"tag error events {env.err_events}"
+    assert all(e["kind"] == 2 for e in env.err_events)
+    assert env.replays["ERR_FULL"] > 0, "the event FIFO never filled"
+    await env.check_counters([0])
+    env.finish()
+
+
+@cocotb.test()
+async def exclusive_read_fill_error(dut):
+    """An exclusive read whose fill fails sets no monitor, one whose fill is
+    good sets it when the fill is done."""
+    env = Env(dut, NUM_SETS, seed=11)
+    await env.reset()
+    for error in (True, False):
+        line = env.line(12, 1300 + int(error))
+        if error:
+            env.fill_errors.add(line)
+        env.op("READ", line, excl=True, port=0, axi_id=3)
+        await env.drain()
+        env.fill_errors.discard(line)
+        expected = not error
+        assert env.ref.monitor_ok(0, 3, line) == expected, "reference monitor state"
+        env.op("WRITE", line, full=True, excl=True, port=0, axi_id=3)
+        await env.drain()
+    await env.check_counters([0])
+    env.finish()
+
+
+@cocotb.test()
+async def exclusive_write_merged_into_fill(dut):
+    """A write merged into a fill that fails clears no monitor, a write merged
+    into a good fill clears the monitors of its line when the fill is done."""
+    env = Env(dut, NUM_SETS, seed=12)
+    await env.reset()
+    for error in (True, False):
+        line = env.line(13, 1400 + int(error))
+        env.op("WRITE", line, full=True)
+        await env.drain()
+        env.op("READ", line, excl=True, port=1, axi_id=5)
+        env.op("INVAL", line)
+        await env.drain()
+        if error:
+            env.fill_errors.add(line)
+        env.op("READ", line)
+        env.op("WRITE", line, gap=1)
+        # An exclusive write of the pair waits for the fill
+        env.op("WRITE", line, full=True, excl=True, port=1, axi_id=5, gap=1)
+        await env.drain()
+        env.fill_errors.discard(line)
+        assert env.ref.monitor_ok(1, 5, line) is False
+    assert env.replays["MSHR_MERGE"] > 0, "the exclusive write never waited for a fill"
+    await env.check_counters([0])
     env.finish()

@@ -70,6 +70,8 @@ class Env:
         self.delayed = []
         self.t2_lines = deque([None] * 3, maxlen=3)
         self.err_events = []
+        # Error-log ready, driven and sampled in the cycle handler
+        self.err_ready = 1
         self.inject_kind = None
         self.stat_result = None
         self.max_sec = 0
@@ -88,7 +90,8 @@ class Env:
                      "data_tagpipe_merge_wait_i", "mshr_tagpipe_retire_i", "mshr_tagpipe_retire_idx_i",
                      "mshr_tagpipe_retire_line_i", "mem_tagpipe_fill_i", "mem_tagpipe_wb_freed_i",
                      "mem_tagpipe_trk_freed_i", "mem_tagpipe_trk_freed_line_i", "data_tagpipe_rmw_done_i",
-                     "data_tagpipe_rmw_done_set_i", "data_tagpipe_rsp_freed_i", "maint_tagpipe_pwr_down_i",
+                     "data_tagpipe_rmw_done_set_i", "data_tagpipe_rsp_freed_i", "data_tagpipe_merge_done_i",
+                     "data_tagpipe_merge_done_idx_i", "data_tagpipe_merge_err_i", "maint_tagpipe_pwr_down_i",
                      "maint_tagpipe_way_init_i", "csr_part_wr_i", "csr_part_wr_idx_i", "csr_part_wr_cfg_i",
                      "csr_inject_i", "csr_inject_cfg_i", "csr_stat_req_i", "csr_stat_req_info_i"]:
             getattr(dut, name).value = 0
@@ -303,6 +306,8 @@ class Env:
         if not self.match(expected, observed):
             self.fail(f"cycle {self.cycle} age {age} op {op['op']} line {op['line']:#x}: expected {expected}, "
                       f"observed {observed}")
+        observed["monitor_set"] = expected.get("monitor_set")
+        observed["monitor_clear"] = expected.get("monitor_clear")
         self.apply_commit(op, observed)
 
     def read_outcome(self, op):
@@ -358,7 +363,8 @@ class Env:
             entry = dict(line=line, set=line & (self.num_sets - 1), way=info["way"], no_alloc=info["no_alloc"],
                          wr_reserved=info["wr_reserved"], part=info["part"], count=1, merging=False,
                          fill_at=cycle + self.rng.randint(*self.fill_lat), error=line in self.fill_errors,
-                         inval_done=False)
+                         inval_done=False, monitor_set=out.get("monitor_set"),
+                         monitor_clear=bool(out.get("monitor_clear")))
             self.mshrs[index] = entry
             self.ref_mshr[line] = dict(idx=index, no_alloc=info["no_alloc"], wr_reserved=info["wr_reserved"],
                                        count=1, way=info["way"], set=entry["set"])
@@ -369,6 +375,7 @@ class Env:
                 self.fail(f"append to MSHR {index} that does not hold line {line:#x}")
             else:
                 entry["count"] += 1
+                entry["monitor_clear"] = entry["monitor_clear"] or bool(out.get("monitor_clear"))
                 self.max_sec = max(self.max_sec, entry["count"])
                 if entry["count"] > 8:
                     self.fail("secondary list overflow")
@@ -410,10 +417,14 @@ class Env:
         cycle = self.cycle
         fill = 0
         retire = None
+        dut.data_tagpipe_merge_done_i.value = 0
         for index, entry in sorted(self.mshrs.items()):
             if not entry["merging"] and entry["fill_at"] <= cycle and not fill:
                 fill = 1
                 entry["merging"] = True
+                dut.data_tagpipe_merge_done_i.value = 1
+                dut.data_tagpipe_merge_done_idx_i.value = index
+                dut.data_tagpipe_merge_err_i.value = int(entry["error"])
                 entry["retire_at"] = cycle + self.rng.randint(1, 4)
                 if entry["error"] and not entry["no_alloc"]:
                     self.internal.append(dict(op=OPS["FILL_INVAL"], line=entry["set"], port=0, io_port=0, axi_id=0,
@@ -434,6 +445,10 @@ class Env:
             dut.mshr_tagpipe_retire_line_i.value = entry["line"]
             line = entry["line"]
             self.delayed.append((cycle + EVENT_DELAY, lambda line=line: self.ref_mshr.pop(line, None)))
+            if not entry["error"]:
+                # A good fill makes the monitor updates of the entry, set first
+                self.delayed.append((cycle + 1, lambda entry=entry: self.ref.fill_monitors(
+                    entry["line"], entry["monitor_set"], entry["monitor_clear"])))
         wb_freed = [i for i, e in self.wb.items() if e["free_at"] <= cycle]
         dut.mem_tagpipe_wb_freed_i.value = int(bool(wb_freed))
         if wb_freed:
@@ -493,7 +508,8 @@ class Env:
         self.observe_t4()
         self.events()
         self.pick()
-        if bits(dut.tagpipe_err_valid_o.value):
+        dut.err_tagpipe_ready_i.value = self.err_ready
+        if bits(dut.tagpipe_err_valid_o.value) and self.err_ready:
             self.err_events.append(ERR.unpack(dut.tagpipe_err_o.value))
         if bits(dut.tagpipe_csr_stat_valid_o.value):
             self.stat_result = bits(dut.tagpipe_csr_stat_data_o.value)

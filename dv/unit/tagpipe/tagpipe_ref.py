@@ -72,6 +72,14 @@ class Reference:
     def monitor_clear(self, line):
         self.monitors = [m for m in self.monitors if m[2] != line]
 
+    def fill_monitors(self, line, set_pair, clear):
+        """Monitor updates that wait for a good fill: the exclusive read that
+        allocated, then the writes that allocated or merged."""
+        if set_pair is not None:
+            self.monitor_set(set_pair[0], set_pair[1], line)
+        if clear:
+            self.monitor_clear(line)
+
     def age(self, set_, cands):
         rr = self.rrip[set_]
         top = max(rr[w] for w in cands)
@@ -181,6 +189,11 @@ class Reference:
         excl_fail = write and op["excl"] and not self.monitor_ok(op["port"], op["axi_id"], line)
         mshr = view["mshr"].get(line)
 
+        if op["excl"] and mshr is not None:
+            # The monitor outcome of a pending line is known only after its fill
+            exp["count"] = "exclusive access committed on a pending line"
+            return exp
+
         if excl_fail:
             exp["ack"] = RESP["OKAY"]
             exp["wdb_free"] = True
@@ -191,10 +204,8 @@ class Reference:
             exp["append"] = mshr["idx"]
             if (write or atomic) and hit_way is not None:
                 entries[hit_way].dirty = True
-            if read and op["excl"]:
-                self.monitor_set(op["port"], op["axi_id"], line)
             if write or atomic:
-                self.monitor_clear(line)
+                exp["monitor_clear"] = True
             return exp
 
         if hit_way is not None:
@@ -228,10 +239,13 @@ class Reference:
         choice, way = ("none", None)
         if alloc_wanted:
             choice, way = self.choose_victim(set_, part, pending, write or atomic)
+        # A miss that fetches makes its monitor update when the fill is good
         if read and op["excl"]:
-            self.monitor_set(op["port"], op["axi_id"], line)
-        if write or atomic:
+            exp["monitor_set"] = (op["port"], op["axi_id"])
+        if write and (op["full_line"] and choice == "alloc" or choice != "alloc"):
             self.monitor_clear(line)
+        elif write or atomic:
+            exp["monitor_clear"] = True
         tracked = line in view["tracked"]
         if choice == "alloc":
             victim = entries[way]

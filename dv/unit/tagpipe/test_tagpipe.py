@@ -17,9 +17,11 @@ NUM_SETS = 16
     "quota_shrink_and_mask_move",
     "tag_errors_with_fill",
     "maintenance_and_fill_error",
-    pytest.param("way_power_cycle_under_traffic", marks=pytest.mark.xfail(
-        strict=False, reason="known issue: tag errors are reported on an empty way that is powered up "
-        "under traffic")),
+    "way_power_cycle_under_traffic",
+    "inject_request_held",
+    "tag_error_events_backpressure",
+    "exclusive_read_fill_error",
+    "exclusive_write_merged_into_fill",
 ])
 def test_tagpipe(testcase):
     kn_sim.run(
