@@ -74,7 +74,7 @@ Each operation gets an age, a sequence number, when it is first picked, and it k
 Tag pipeline
 ------------
 
-``kn_tagpipe`` has five stages and takes one operation per cycle.
+``kn_tagpipe`` has five stages and takes one operation per cycle. The top module holds the stage registers and the replay bookkeeping. ``kn_tp_array`` holds the tag and RRIP RAMs with T1 and the T2 forwarding, ``kn_tp_correct`` and ``kn_tp_decide`` make up T3, ``kn_tp_commit`` drives the T4 commit and the T5 issue, and ``kn_tp_errors`` sends the tag error events.
 
 .. list-table:: Tag pipeline stages
    :header-rows: 1
@@ -85,7 +85,7 @@ Tag pipeline
    * - T1
      - read the 16 tag way RAMs, the RRIP RAM and the partition table entry, and check and correct every way's tag with SECDED
    * - T2
-     - forward older tag and RRIP writes to the same set, compare tags, look up the MSHR (line and set), write-back and write-tracking tables, RMW row locks, replay queue and exclusive monitors, compare occupancy with the quotas
+     - forward older tag and RRIP writes to the same set, compare tags, look up the MSHR (line and set), write-back and write-tracking tables, RMW row locks, replay queue and exclusive monitors, compare occupancy with the quotas, find the ways a victim may come from
    * - T3
      - decide hit, miss, no-allocate or hazard, choose the victim (``kn_repl``), apply the stash policy (``kn_stash``) and the exclusive check (``kn_atomic``)
    * - T4
@@ -96,6 +96,10 @@ Tag pipeline
 Each of the sixteen tag way RAMs is a 1R1W RAM holding one way of every set, with the tag, valid, dirty, stash bit and partition under one SECDED code. An operation writes only the ways it changes, so no write mask is needed, and reads never wait for writes. The RRIP state (two bits per way) is one 1R1W RAM without ECC, because a flipped bit only changes which line is replaced.
 
 T3 must see the effect of every older operation. The tables looked up in T2 do not yet hold the updates of the operations in T4 and T5, so T3 corrects each lookup by comparing line and set against those two stages. This applies to the MSHR, write-back and write-tracking tables, the RMW locks, the replay queue and the exclusive monitors. For example, an exclusive write in T3 fails if the operation in T4 writes its line. The quota compare uses the registered occupancy counters in T2 and counts the same-partition allocations in T3 and T4 as already made, and the counters are written in T4. This keeps the compare, the victim choice and the counter update out of one cycle.
+
+The ways a victim may come from are also found in T2 and registered: allowed for allocation, powered and rewritten, and not pending, where pending includes the allocation of the operation then in T4. In T3 only the way that the operation now in T4 allocates is removed. The power-down mask and the pending ways therefore no longer feed the victim choice in the T3 cycle.
+
+The MSHR free count is the one exception to the T2 lookups. T3 reads it in its own cycle and subtracts the allocation in T4, because an entry that retires while a woken miss is in T2 or T3 must be available to that miss on its first pass.
 
 Replay
 ------
@@ -110,7 +114,7 @@ The pipeline never stalls for a hazard. The operation is replayed instead. It le
 
 A queue entry is ready only when its event has happened and no older entry for its line is still queued. An operation that is replayed a second time goes back into the queue with its original age and so stays ahead of the younger operations to its line. Without ages, a second replay put the older operation at the tail behind a younger one that could then commit first. Ages are 12 bits wide and are compared modulo 4,096.
 
-The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, a write to a line whose no-allocate MSHR has no reserved memory write, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a victim way whose row is locked by a read-modify-write, and a line with a tracked memory write that it must wait for. RMW-locked ways stay victim candidates, and the miss replays only when the choice lands on a locked one. A set whose candidates are all pending is no replay cause, because that miss is served without allocation.
+The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, a write to a line whose no-allocate MSHR has no reserved memory write, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a victim way whose row is locked by a read-modify-write, a line with a tracked memory write that it must wait for, an exclusive access to a pending line (it waits for the line's MSHR to retire), a lookup that found tag errors while the error event FIFO has no free entry for its record, and an operation that would update an exclusive monitor in the cycle in which a deferred monitor update takes the T4 slot. The last two wake at once. RMW-locked ways stay victim candidates, and the miss replays only when the choice lands on a locked one. A set whose candidates are all pending is no replay cause, because that miss is served without allocation.
 
 A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. A miss waiting for a free MSHR is woken when a fill is accepted from memory, not when the entry retires, so it arrives in T4 just as the entry frees. Every wake condition is a level that the queue checks each cycle (a fill accepted, or already accepted, for an entry that has not retired), because an operation that enters the queue one cycle after a one-cycle event would wait forever. When the operation in T4 replays and so overturns the tag state that the operation in T3 decided on, the T3 operation replays too if it is in the same set, with an age compare so that the two cannot replay each other forever.
 
@@ -155,9 +159,9 @@ Each data granule is a 72-bit SECDED codeword (``kn_secded_enc``, ``kn_secded_de
 
 Tag entries use the same kind of code over the payload valid, dirty, stash, partition and tag, in that order from bit 0, followed by seven check bits. A correctable tag error is fixed in T1 for the lookup and written back in T4 by the operation that found it. An uncorrectable one makes the operation return SLVERR, invalidates the way and is reported, except in a pending way, which is repaired from its MSHR.
 
-Error events go from each slice to ``kn_csr`` over one valid and ready port. ``kn_data`` and ``kn_tagpipe`` each hold their events in a 4-entry FIFO, because neither can stall, and an arbiter in ``kn_slice`` passes one event at a time from them and from ``kn_mem``. A data event carries set, way and granule with line address 0, because data errors are logged by set and way.
+Error events go from each slice to ``kn_csr`` over one valid and ready port. ``kn_data`` and ``kn_tagpipe`` each hold their events in a 4-entry FIFO, because neither can stall, and an arbiter in ``kn_slice`` passes one event at a time from them and from ``kn_mem``. The tag pipe pushes one record per lookup with errors (the failing ways as masks) in T4 and sends one event per way. T3 replays a lookup with errors when its record would not find a free entry, counting the record pushed from T4, and such a lookup leaves no correction and no invalidation behind, so it finds the same errors when it returns. The FIFO is therefore never full at a push, which the checker asserts. A fill-error invalidation never replays, so it checks only its own way, which it rewrites anyway, and leaves the errors of the other ways to the next lookup of the set. A data event carries set, way and granule with line address 0, because data errors are logged by set and way.
 
-ECC injection is done at the RAM write ports of the slice named in ECC_INJECT. The mask of bits to flip is XORed into the codeword of the next data-row write (in the chosen granule) or the next tag entry write (in the lowest way written), and the slice tells ``kn_csr`` to clear ARM. In a data row, bits 0 to 511 are the data (granule g at bits 64g to 64g + 63) and bit 512 + 8g + j is check bit j of granule g. ``kn_csr`` maps the register's GRANULE and bit position onto this numbering, so positions 0 to 63 are data bits of the granule and 64 to 71 its check bits.
+ECC injection is done at the RAM write ports of the slice named in ECC_INJECT. The mask of bits to flip is XORed into the codeword of the next data-row write (in the chosen granule) or the next tag entry write (in the lowest way written), and the slice tells ``kn_csr`` to clear ARM. ``kn_csr`` holds the request until it has seen that pulse, so the tag pipe arms only on a request it has not yet served and one arming flips exactly one tag write. In a data row, bits 0 to 511 are the data (granule g at bits 64g to 64g + 63) and bit 512 + 8g + j is check bit j of granule g. ``kn_csr`` maps the register's GRANULE and bit position onto this numbering, so positions 0 to 63 are data bits of the granule and 64 to 71 its check bits.
 
 Replacement and partitions
 ==========================
@@ -178,7 +182,9 @@ Atomics and exclusives
 
 ``kn_atomic`` holds the ALU and the exclusive monitors. The ALU does add, swap, compare-and-swap, signed and unsigned minimum and maximum, and, or and xor on 32-bit and 64-bit operands. It sits in the RMW path of ``kn_data`` for hits and in the fill merge for misses, and the old value is returned on the acknowledge lane. The opcode encoding is specified in the interface document.
 
-The 64 monitors of a slice are a small CAM keyed by port and AXI ID holding a line address each. An exclusive read sets the monitor of its pair (replacing the least recently set one when all are in use), and every performed write, atomic or stash clears all monitors on its line in T4. The T4 clear is forwarded into the T3 check, so two exclusive writes to one line on consecutive cycles cannot both succeed.
+The 64 monitors of a slice are a small CAM keyed by port and AXI ID holding a line address each. An exclusive read sets the monitor of its pair (replacing the least recently set one when all are in use), and every performed write, atomic or stash clears all monitors on its line. The update of T4 is forwarded into the T3 check, so two exclusive writes to one line on consecutive cycles cannot both succeed.
+
+An update that depends on a fill is made only when the fill is good. A hit, a full-line write that allocates and a write-around update the monitors in T4. An exclusive read that misses, and a write, atomic or stash that allocates with a fetch or joins an MSHR, leave a note with the MSHR instead: a set flag with the pair (kept in a 64-entry RAM, read at retirement) and a clear flag. The fill merge reports the fill result by MSHR index, and when a good entry retires the set and then the clear are made in the T4 slot of the next cycle. In the cycle before, T3 replays any operation that would update a monitor itself. An exclusive read or write that finds its line pending replays until the MSHR retires, so it is checked and applied only after every update that the fill decides. A write merged into a fill that fails therefore clears nothing, and an exclusive read whose fill fails sets nothing.
 
 Maintenance
 ===========
@@ -195,7 +201,7 @@ The scrubber in ``kn_maint`` walks the set and way pointer at the programmed int
 Way power-down
 --------------
 
-A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. These steps are internal operations and share the pick slots with maintenance and scrub.
+A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. The tag pipe counts the way as off from the first cycle of the power-down until its rewrite walk has written the last set, and a lookup blanks an off way and reports no error for it. This covers the cycles between the RAMs coming back and the walk starting, in which a lookup would otherwise read the lost contents and report them as tag errors. These steps are internal operations and share the pick slots with maintenance and scrub.
 
 Register block
 ==============
@@ -305,17 +311,11 @@ The RTL does not yet keep the specification rules below in the cases given. The 
 
    * - case in the RTL
      - rule not yet kept
-   * - ``kn_data`` drops a data error event when its 4-entry event FIFO is full, and ``kn_tagpipe`` drops a tag error record once 4 are waiting. A burst of errors therefore leaves the error counters low.
+   * - ``kn_data`` drops a data error event when its 4-entry event FIFO is full. A burst of errors therefore leaves the error counters low.
      - Every detected error event increments exactly one counter, and counters never miss an event (*Knighton-LLC interface*, Error counters and error log).
    * - ``kn_data`` also drops an ECC-correction request when its correction FIFO is full. The single-bit error then stays in the row until a later access or the scrubber finds it again.
      - A single-bit data error is followed by an ECC correction that writes the line back (*Knighton-LLC interface*, ECC at the ports).
    * - A replay-queue entry compares 12-bit ages, and the compare goes wrong once an entry has waited more than 2,047 picks.
      - Same-line order holds through replays, and an old operation is never held behind a younger one (Replay).
-   * - A write or atomic that joins an MSHR clears the monitors of its line in T4, before the fill returns, so it clears them even when the fill fails.
-     - A write merged into a fill that fails is not performed and clears no monitor (*Knighton-LLC interface*, Exclusive accesses).
-   * - An exclusive read miss sets its monitor in T4, before the fill returns, and the monitor stays set when the fill fails.
-     - An exclusive read whose fill fails sets no monitor (*Knighton-LLC interface*, Exclusive accesses).
    * - Read hits to one slice reach about 0.8 lines per cycle, because each of the four response FIFO entries is held for five to six cycles.
      - One slice returns at least 0.95 lines per cycle of random read hits (Budgets).
-   * - Clean-victim miss streaming reaches 0.698 lines per cycle, because the tag pipe does not re-check the MSHR free count in T4 and a miss woken by a fill can replay once more.
-     - Streaming misses with clean victims sustain at least 0.70 lines per cycle per slice (Budgets).

@@ -15,12 +15,6 @@ def measure(case):
             print(f"{name}: {figure['value']} (target {figure['target']})")
 
 
-MISS_STREAM_ISSUE = pytest.mark.xfail(
-    reason="known issue: clean-victim miss streaming measured 0.698 and 0.692 lines per cycle against 0.70 "
-    "(make test-top); the tag pipe does not re-check the MSHR free count in T4, so a miss woken by a fill "
-    "can replay once more", strict=False)
-
-
 @pytest.mark.xfail(reason="known issue: read hits reach 0.799 lines per cycle against 0.95 (make test-top); a "
                    "response FIFO entry is held from the T3 decision until the response leaves, and four "
                    "entries carry about 0.8 lines per cycle", strict=False)
@@ -36,12 +30,10 @@ def test_full_line_write_stream():
     measure("full_line_write_stream")
 
 
-@MISS_STREAM_ISSUE
 def test_miss_stream_clean():
     measure("miss_stream_clean")
 
 
-@MISS_STREAM_ISSUE
 def test_miss_stream_clean_with_hits():
     measure("miss_stream_clean_with_hits")
 
