@@ -169,10 +169,10 @@ macros.
      - 1,002
      - ``make synth UNIT=kn_ingress SIZE=layout``
    * - ``kn_tagpipe``
-     - 152,932 (34)
-     - 31,347
-     - -68
-     - 342
+     - 161,684 (34)
+     - 32,397
+     - 267
+     - 371
      - ``make synth UNIT=kn_tagpipe SIZE=layout``
    * - ``kn_mshr``
      - 125,392 (4)
@@ -304,23 +304,23 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``ingress_data_fix_ready_o``
      - the same priority into the ECC-correction ready
    * - ``kn_tagpipe``
-     - -68
-     - 36
-     - ``maint_tagpipe_pwr_down_i[4]``
+     - 267
+     - 32
+     - ``maint_tagpipe_cmd_i[42]``
      - ``entry_t4_q``
-     - way power-down mask through the victim candidates, the RRIP victim choice and the T3 decision into the T4 register
+     - range scope of a maintenance walk (line minus base, compared with the length) through the T3 decision into the T4 tag entries
    * - ``kn_tagpipe``
-     - -40
-     - 35
-     - ``maint_tagpipe_pwr_down_i[4]``
+     - 316
+     - 31
+     - ``maint_tagpipe_cmd_i[42]``
      - ``dec_t4_q``
      - the same path into the T4 decision register
    * - ``kn_tagpipe``
-     - -16
-     - 34
-     - ``maint_tagpipe_pwr_down_i[4]``
-     - ``tagpipe_data_ack_reserve_t4_o`` flop
-     - the same path into the acknowledgement reservation
+     - 371
+     - 40
+     - ``u_atomic.apply_q``
+     - ``u_atomic.rank_q``
+     - deferred monitor update through the monitor pick and the rank update (worst flop-to-flop path)
    * - ``kn_mshr``
      - 235
      - 14
@@ -400,13 +400,13 @@ appear, so its third row is the worst flop-to-flop path.
 Open issues
 ~~~~~~~~~~~
 
-Two units miss the 2.35 ns clock after synthesis and must be pipelined in the
+One unit misses the 2.35 ns clock after synthesis and must be pipelined in the
 RTL. ``kn_data`` misses by 1.86 ns, and by 1.37 ns on a flop-to-flop path,
 because the bank arbitration drives the macro enables and addresses
-combinationally from the tag pipeline and the fill merge. ``kn_tagpipe``
-misses by 68 ps on the victim path from the way power-down input. That input
-comes straight from a flop in ``kn_maint``, so the path may pass inside the
-slice, but the unit result stands until the ``kn_top`` synthesis shows it.
+combinationally from the tag pipeline and the fill merge. ``kn_tagpipe`` used
+to miss by 68 ps on the victim path from the way power-down input. The ways a
+victim may come from are now registered in T2, and the unit meets the clock
+with 267 ps to spare.
 
 Only ``kn_csr`` and ``kn_maint`` are under the 40,000-cell layout limit. The
 other units are refused by ``make pnr`` until they are split or reduced. The
@@ -425,8 +425,8 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 185,751
      - 576-bit datapaths: the read multiplexers over the 16 way RAMs of each bank, the row encoders and decoder, the fill merge line slots (2,408 flops) and the response FIFO (2,100 flops)
    * - ``kn_tagpipe``
-     - 152,932
-     - per-partition hit, miss and occupancy counters (8,192 flops), the partition table in flops (3,072), the exclusive monitor lines (2,688) and the T2 to T6 operation registers
+     - 161,684
+     - 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero but kept, because the forwarding loop hides that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, a 64-entry ``kn_ram_1r1w`` below the macro size)
    * - ``kn_mshr``
      - 125,392
      - the 64-entry record table and the per-way OR of matching records for the pending-way lookup
