@@ -179,7 +179,9 @@ module kn_tp_array
       inject_taken_q   <= 1'b0;
     end else begin
       inject_taken_q <= inject_i && (inject_taken_q || inject_now);
-      if (inject_now) begin
+      // A request withdrawn before its flip is dropped, so that the register
+      // block can replace it
+      if (inject_now || !inject_i) begin
         inject_pending_q <= 1'b0;
       end else if (inject_arm) begin
         inject_pending_q <= 1'b1;

@@ -281,6 +281,48 @@ async def inject_request_held(dut):
 
 
 @cocotb.test()
+async def inject_withdrawn(dut):
+    """A request withdrawn before any tag write flips nothing; the request
+    that replaces it flips exactly one write."""
+    env = Env(dut, NUM_SETS, seed=12)
+    await env.reset()
+    await FallingEdge(dut.clk_i)
+    dut.csr_inject_i.value = 1
+    dut.csr_inject_cfg_i.value = INJECT.pack(tag=1, double_bit=0, bit0=7, bit1=0)
+    done = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+        done += int(dut.tagpipe_csr_inject_done_o.value)
+    dut.csr_inject_i.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk_i)
+        done += int(dut.tagpipe_csr_inject_done_o.value)
+    lines = [env.line(5, 1400 + t) for t in range(4)]
+    for line in lines:
+        env.op("WRITE", line, full=True)
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+        done += int(dut.tagpipe_csr_inject_done_o.value)
+    await env.drain()
+    assert done == 0, f"a withdrawn request flipped {done} tag writes"
+    for line in lines:
+        env.op("READ", line)
+    await env.drain()
+    assert env.err_events == [], f"tag error events {env.err_events}"
+    # The replacing request
+    await env.inject(False, 4, 0)
+    line = env.line(6, 1500)
+    env.op("WRITE", line, full=True)
+    await env.drain()
+    env.op("READ", line)
+    await env.drain()
+    kinds = [e["kind"] for e in env.err_events]
+    assert kinds == [2], f"tag error events {env.err_events}"
+    await env.check_counters([0])
+    env.finish()
+
+
+@cocotb.test()
 async def tag_error_events_backpressure(dut):
     """More tag errors than the event FIFO holds while the error log is not
     ready: every error is reported once, none is dropped."""

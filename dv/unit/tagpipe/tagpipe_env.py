@@ -73,6 +73,7 @@ class Env:
         # Error-log ready, driven and sampled in the cycle handler
         self.err_ready = 1
         self.inject_kind = None
+        self.inject_release = False
         self.stat_result = None
         self.max_sec = 0
         self.trace = []
@@ -147,8 +148,8 @@ class Env:
         self.dut.csr_inject_i.value = 1
         self.dut.csr_inject_cfg_i.value = INJECT.pack(tag=1, double_bit=int(double), bit0=bit0, bit1=bit1)
         self.inject_kind = "ue" if double else "ce"
-        await FallingEdge(self.dut.clk_i)
-        self.dut.csr_inject_i.value = 0
+        # The register block holds the request until the flip is reported
+        self.inject_release = True
 
     async def stat(self, kind, part):
         await FallingEdge(self.dut.clk_i)
@@ -410,6 +411,9 @@ class Env:
             way = (we & -we).bit_length() - 1
             self.ref.tag_errors[(line & (self.num_sets - 1), way)] = self.inject_kind
             self.inject_kind = None
+            if self.inject_release:
+                dut.csr_inject_i.value = 0
+                self.inject_release = False
 
     def events(self):
         """Wake events of this cycle, applied to the models at its end."""

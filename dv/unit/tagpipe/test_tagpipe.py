@@ -19,6 +19,7 @@ NUM_SETS = 16
     "maintenance_and_fill_error",
     "way_power_cycle_under_traffic",
     "inject_request_held",
+    "inject_withdrawn",
     "tag_error_events_backpressure",
     "exclusive_read_fill_error",
     "exclusive_write_merged_into_fill",
