@@ -1,9 +1,10 @@
 // Token-bucket regulators of the 64 partitions. One bucket is refilled every
 // four cycles in turn, so each gets its rate once per 256 cycles, capped at
-// its burst. A miss allocation takes one token; the balance may go negative
-// by the misses already in flight, and a partition with regulation enabled
-// is blocked while its balance is not positive. A configuration write
-// refills the bucket to the new burst.
+// its burst. A miss allocation takes one token, and a partition with
+// regulation enabled is blocked while its balance is not positive. Rate and
+// burst sit in a small RAM read one cycle ahead of the refill, and the bucket
+// arithmetic is shared: one adder for the refill and one decrement for the
+// take, whatever the partitions.
 module kn_regulator
   import kn_pkg::*;
 (
@@ -26,13 +27,17 @@ module kn_regulator
   localparam int unsigned SweepW = KN_PART_W + 2;
   localparam logic signed [BalanceW-1:0] BalanceMin = {1'b1, {(BalanceW - 1) {1'b0}}};
 
-  logic [KN_PARTS-1:0] en_q;
-  logic [KN_PARTS-1:0][KN_RATE_W-1:0] rate_q;
-  logic [KN_PARTS-1:0][KN_BURST_W-1:0] burst_q;
-  logic signed [BalanceW-1:0] balance_q[KN_PARTS];
+  typedef struct packed {
+    logic [KN_RATE_W-1:0]  rate;
+    logic [KN_BURST_W-1:0] burst;
+  } bucket_cfg_t;
+
+  // Sweep: refill in phase 0, configuration read in phase 3
   logic [SweepW-1:0] sweep_q;
   logic refill;
   logic [KN_PART_W-1:0] refill_part;
+  logic cfg_rd;
+  logic [KN_PART_W-1:0] cfg_rd_part;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -44,54 +49,95 @@ module kn_regulator
 
   assign refill = (sweep_q[1:0] == 2'd0);
   assign refill_part = sweep_q[SweepW-1:2];
+  assign cfg_rd = (sweep_q[1:0] == 2'd3);
+  assign cfg_rd_part = refill_part + 1'b1;
 
-  // Bucket arithmetic of the partitions touched this cycle
-  function automatic logic signed [BalanceW-1:0] bucket_next(
-      input logic signed [BalanceW-1:0] balance, input logic add, input logic [KN_RATE_W-1:0] rate,
-      input logic [KN_BURST_W-1:0] burst, input logic take);
-    logic signed [BalanceW+1:0] sum;
-    logic signed [BalanceW+1:0] cap;
-    sum = (BalanceW + 2)'(balance);
-    cap = (BalanceW + 2)'({1'b0, burst});
-    if (add) begin
-      sum = sum + (BalanceW + 2)'({1'b0, rate});
-      if (sum > cap) begin
-        sum = cap;
-      end
-    end
-    if (take && (balance != BalanceMin)) begin
-      sum = sum - 1;
-    end
-    return BalanceW'(sum);
-  endfunction
+  // Rate and burst
+  bucket_cfg_t cfg_wr_row;
+  bucket_cfg_t cfg_rd_row;
 
-  logic [KN_PARTS-1:0] add;
-  logic [KN_PARTS-1:0] take;
+  assign cfg_wr_row = '{rate: cfg_rate_i, burst: cfg_burst_i};
 
-  always_comb begin
-    for (int unsigned p = 0; p < KN_PARTS; p++) begin
-      add[p]  = refill && (refill_part == KN_PART_W'(p));
-      take[p] = take_i && (take_part_i == KN_PART_W'(p));
+  kn_ram_1r1w #(
+      .DEPTH(KN_PARTS),
+      .WIDTH($bits(bucket_cfg_t))
+  ) u_cfg_ram (
+      .clk_i     (clk_i),
+      .pwr_down_i(1'b0),
+      .we_i      (cfg_wr_i),
+      .waddr_i   (cfg_idx_i),
+      .wdata_i   (cfg_wr_row),
+      .re_i      (cfg_rd),
+      .raddr_i   (cfg_rd_part),
+      .rdata_o   (cfg_rd_row)
+  );
+
+  // A write in the read cycle is not in the read data, so it is kept for
+  // the refill that follows
+  logic cfg_fwd_q;
+  bucket_cfg_t cfg_fwd_row_q;
+  bucket_cfg_t refill_cfg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_fwd_q <= 1'b0;
+    end else begin
+      cfg_fwd_q <= cfg_rd && cfg_wr_i && (cfg_idx_i == cfg_rd_part);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_wr_i) begin
+      cfg_fwd_row_q <= cfg_wr_row;
+    end
+  end
+
+  assign refill_cfg = cfg_fwd_q ? cfg_fwd_row_q : cfg_rd_row;
+
+  // Balances and enables
+  logic [KN_PARTS-1:0] en_q;
+  logic signed [KN_PARTS-1:0][BalanceW-1:0] balance_q;
+
+  // Refill with the take folded in when both hit one partition
+  logic signed [BalanceW-1:0] refill_balance;
+  logic signed [BalanceW-1:0] refill_next;
+  logic signed [BalanceW-1:0] take_balance;
+  logic signed [BalanceW-1:0] take_next;
+  logic take_same;
+
+  assign refill_balance = balance_q[refill_part];
+  assign take_balance = balance_q[take_part_i];
+  assign take_same = take_i && (take_part_i == refill_part);
+
+  always_comb begin
+    logic signed [BalanceW+1:0] sum;
+    logic signed [BalanceW+1:0] cap;
+    sum = (BalanceW + 2)'(refill_balance) + (BalanceW + 2)'({1'b0, refill_cfg.rate});
+    cap = (BalanceW + 2)'({1'b0, refill_cfg.burst});
+    if (sum > cap) begin
+      sum = cap;
+    end
+    if (take_same && (refill_balance != BalanceMin)) begin
+      sum = sum - 1;
+    end
+    refill_next = BalanceW'(sum);
+  end
+
+  assign take_next = (take_balance == BalanceMin) ? take_balance : take_balance - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       en_q <= '0;
-      rate_q <= '0;
-      burst_q <= '0;
-      for (int unsigned p = 0; p < KN_PARTS; p++) begin
-        balance_q[p] <= '0;
-      end
+      balance_q <= '0;
     end else begin
       for (int unsigned p = 0; p < KN_PARTS; p++) begin
         if (cfg_wr_i && (cfg_idx_i == KN_PART_W'(p))) begin
           en_q[p] <= cfg_en_i;
-          rate_q[p] <= cfg_rate_i;
-          burst_q[p] <= cfg_burst_i;
           balance_q[p] <= BalanceW'({1'b0, cfg_burst_i});
-        end else if (add[p] || take[p]) begin
-          balance_q[p] <= bucket_next(balance_q[p], add[p], rate_q[p], burst_q[p], take[p]);
+        end else if (refill && (refill_part == KN_PART_W'(p))) begin
+          balance_q[p] <= refill_next;
+        end else if (take_i && (take_part_i == KN_PART_W'(p))) begin
+          balance_q[p] <= take_next;
         end
       end
     end
