@@ -10,6 +10,8 @@ rtl/checkers/kn_dist_chk.sv
 rtl/checkers/kn_dist_binds.sv
 rtl/checkers/kn_tagpipe_chk.sv
 rtl/checkers/kn_repl_chk.sv
+rtl/checkers/kn_replay_q_chk.sv
+rtl/checkers/kn_replay_q_binds.sv
 rtl/checkers/kn_tagpipe_binds.sv
 rtl/checkers/kn_mshr_chk.sv
 rtl/checkers/kn_mem_chk.sv

@@ -25,15 +25,19 @@ module kn_tagpipe_chk
     input logic        [KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q,
 
     // Replay queue
-    input logic          [KN_REPLAY_DEPTH-1:0] queue_valid_q,
-    input kn_tp_replay_t [KN_REPLAY_DEPTH-1:0] queue_entry_q,
-    input logic          [      QueueCntW-1:0] queue_free,
-    input logic                                ingress_tagpipe_valid_i,
-    input kn_pipe_op_t                         ingress_tagpipe_op_i,
-    input logic                                ingress_tagpipe_replay_pop_i,
-    input logic                                tagpipe_ingress_admit_o,
-    input logic                                tagpipe_ingress_replay_valid_o,
-    input kn_pipe_op_t                         tagpipe_ingress_replay_op_o
+    input logic          [KN_REPLAY_DEPTH-1:0]                      queue_valid_q,
+    input kn_tp_replay_t [KN_REPLAY_DEPTH-1:0]                      queue_entry_q,
+    input logic          [KN_REPLAY_DEPTH-1:0][KN_REPLAY_DEPTH-1:0] queue_older_q,
+    input logic          [KN_REPLAY_DEPTH-1:0]                      queue_select,
+    input logic                                                     queue_flight_t4,
+    input logic          [    KN_REPLAY_W-1:0]                      queue_flight_slot_t4,
+    input logic          [      QueueCntW-1:0]                      queue_free,
+    input logic                                                     ingress_tagpipe_valid_i,
+    input kn_pipe_op_t                                              ingress_tagpipe_op_i,
+    input logic                                                     ingress_tagpipe_replay_pop_i,
+    input logic                                                     tagpipe_ingress_admit_o,
+    input logic                                                     tagpipe_ingress_replay_valid_o,
+    input kn_pipe_op_t                                              tagpipe_ingress_replay_op_o
 );
 
   // Checks start at the first reset, not from the random initial state
@@ -127,32 +131,45 @@ module kn_tagpipe_chk
 
   // Replay order: nothing leaves the queue or commits ahead of an older
   // queued operation of its line
-  function automatic logic older_queued(input kn_pipe_op_t op);
+  function automatic logic older_queued(input kn_pipe_op_t op,
+                                        input logic [KN_REPLAY_DEPTH-1:0] older);
     logic found;
     found = 1'b0;
     for (int slot = 0; slot < KN_REPLAY_DEPTH; slot++) begin
-      if (queue_valid_q[slot] && kn_op_by_line(
+      if (queue_valid_q[slot] && older[slot] && kn_op_by_line(
               queue_entry_q[slot].op
           ) && kn_op_by_line(
               op
-          ) && (queue_entry_q[slot].op.line == op.line) && kn_age_older(
-              queue_entry_q[slot].op.age, op.age
-          )) begin
+          ) && (queue_entry_q[slot].op.line == op.line)) begin
         found = 1'b1;
       end
     end
     return found;
   endfunction
 
+  // Entries older than the offered one and than the operation in T4, from
+  // the queue's order matrix. A new operation in T4 is younger than every
+  // entry.
+  logic [KN_REPLAY_DEPTH-1:0] older_than_offer;
+  logic [KN_REPLAY_DEPTH-1:0] older_than_t4;
+
+  always_comb begin
+    older_than_offer = '0;
+    for (int slot = 0; slot < KN_REPLAY_DEPTH; slot++) begin
+      if (queue_select[slot]) older_than_offer = queue_older_q[slot];
+    end
+    older_than_t4 = queue_flight_t4 ? queue_older_q[queue_flight_slot_t4] : '1;
+  end
+
   a_replay_leaves_in_age_order :
   assert property (@(posedge clk_i) disable iff (check_off)
       ingress_tagpipe_replay_pop_i |-> tagpipe_ingress_replay_valid_o && !older_queued(
-      tagpipe_ingress_replay_op_o
+      tagpipe_ingress_replay_op_o, older_than_offer
   ));
 
   a_commit_behind_older_replays :
   assert property (@(posedge clk_i) disable iff (check_off) dec_t4_q.commit |-> !older_queued(
-      t4_op_q
+      t4_op_q, older_than_t4
   ));
 
   // Admission: the queue never overflows, and port requests enter only

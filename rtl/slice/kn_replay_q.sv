@@ -1,7 +1,11 @@
-// Replay queue of the tag pipeline. An entry waits for the event of its
-// cause and then for every older entry of its line to leave, and the oldest
-// ready entry is offered to ingress. Same-line and age relations are stored
-// as matrices at push, so selection needs no compare of lines or ages.
+// Replay queue of the tag pipeline. An entry waits until it is woken and
+// every older entry of its line has left, and the oldest ready entry is
+// offered to ingress. A popped entry keeps its slot while it travels from the
+// pick to T4, where it either commits and frees the slot or is pushed back
+// into the same slot. Order is kept in matrices written at push, so no age is
+// ever compared: a new operation is younger than every entry, and a replayed
+// one keeps its row. Waits for an MSHR, a write-back or a tracking entry are
+// levels taken from the free counts; the line and set causes are events.
 module kn_replay_q
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
@@ -23,10 +27,13 @@ module kn_replay_q
     output kn_replay_e  out_cause_o,
     input  logic        pop_i,
 
-    // Rule 2 lookup in T2: an older entry of the same line
+    // Rule 2 lookup in T2: an older entry of the same line. The age is read
+    // by the checker only, because order comes from the matrices.
     input  logic                 lookup_by_line_t2_i,
     input  logic [KN_LINE_W-1:0] lookup_line_t2_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ KN_AGE_W-1:0] lookup_age_t2_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                 lookup_match_t2_o,
 
     output logic [CountW-1:0] free_count_o,
@@ -35,11 +42,19 @@ module kn_replay_q
     output logic [KN_RSV_NUM-1:0]               rsv_valid_o,
     output logic [KN_RSV_NUM-1:0][KN_AGE_W-1:0] rsv_age_o,
 
+    // Free entries, state at the start of the cycle
+    input logic [KN_MSHR_W:0] mshr_free_count_i,
+    input logic [  KN_WB_W:0] mem_wb_free_count_i,
+    input logic [KN_MTRK_W:0] mem_trk_free_count_i,
+
     // Wake events
     input logic                 mshr_retire_i,
     input logic [KN_LINE_W-1:0] mshr_retire_line_i,
     input logic                 mem_fill_i,
+    // A freed entry shows up in the free counts
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic                 mem_wb_freed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                 mem_trk_freed_i,
     input logic [KN_LINE_W-1:0] mem_trk_freed_line_i,
     input logic                 data_rmw_done_i,
@@ -48,13 +63,20 @@ module kn_replay_q
 );
 
   localparam int unsigned Depth = KN_REPLAY_DEPTH;
-  localparam int unsigned HistoryDepth = 3;
+  localparam int unsigned SlotW = KN_REPLAY_W;
+  localparam int unsigned HistoryDepth = 2;
+  localparam int unsigned RankW = $clog2(Depth);
+  localparam int unsigned AvailW = KN_MSHR_W + 2;
+
+  typedef enum logic [1:0] {
+    SlotFree   = 2'd0,
+    SlotQueued = 2'd1,
+    SlotFlight = 2'd2
+  } slot_e;
 
   typedef struct packed {
     logic                 retire;
     logic [KN_LINE_W-1:0] retire_line;
-    logic                 fill;
-    logic                 wb_freed;
     logic                 trk_freed;
     logic [KN_LINE_W-1:0] trk_line;
     logic                 rmw_done;
@@ -62,33 +84,40 @@ module kn_replay_q
     logic                 rsp_freed;
   } events_t;
 
+  function automatic logic level_cause(input kn_replay_e cause);
+    return cause inside {KN_RPL_MSHR_FULL, KN_RPL_WB_FULL, KN_RPL_MTRK_FULL};
+  endfunction
+
+  function automatic logic same_resource(input kn_replay_e a, input kn_replay_e b);
+    return level_cause(a) && (a == b);
+  endfunction
+
   function automatic logic wakes(input events_t events, input kn_replay_e cause,
                                  input logic [KN_LINE_W-1:0] line);
     logic fired;
     unique case (cause)
-      KN_RPL_MSHR_FULL: fired = events.fill || events.retire;
       KN_RPL_SEC_FULL, KN_RPL_MSHR_MERGE, KN_RPL_NO_ALLOC_MSHR:
       fired = events.retire && (events.retire_line == line);
-      KN_RPL_WB_FULL: fired = events.wb_freed;
-      KN_RPL_MTRK_FULL: fired = events.trk_freed;
       KN_RPL_RSP_FULL: fired = events.rsp_freed;
       KN_RPL_RMW_LOCK: fired = events.rmw_done && (events.rmw_set == line[SET_W-1:0]);
       KN_RPL_SET_PENDING:
       fired = events.retire && (events.retire_line[SET_W-1:0] == line[SET_W-1:0]);
       KN_RPL_LINE_TRACKED: fired = events.trk_freed && (events.trk_line == line);
+      KN_RPL_MSHR_FULL, KN_RPL_WB_FULL, KN_RPL_MTRK_FULL: fired = 1'b0;
       default: fired = 1'b1;
     endcase
     return fired;
   endfunction
 
+  // Events of this and the last cycles. The T2 lookup that chose the cause
+  // saw the tables two cycles before the push, so an event since then is
+  // taken at the push.
   events_t events_now;
-  events_t [HistoryDepth-2:0] history_q;
+  events_t [HistoryDepth-1:0] history_q;
 
   assign events_now = '{
           retire: mshr_retire_i,
           retire_line: mshr_retire_line_i,
-          fill: mem_fill_i,
-          wb_freed: mem_wb_freed_i,
           trk_freed: mem_trk_freed_i,
           trk_line: mem_trk_freed_line_i,
           rmw_done: data_rmw_done_i,
@@ -96,42 +125,124 @@ module kn_replay_q
           rsp_freed: data_rsp_freed_i
       };
 
-  // Events of the last cycles, seen by no lookup of an operation that is
-  // entering the queue now
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_q <= '0;
     end else begin
-      history_q[0] <= events_now;
-      for (int unsigned stage = 1; stage < HistoryDepth - 1; stage++) begin
-        history_q[stage] <= history_q[stage-1];
-      end
+      history_q <= {history_q[HistoryDepth-2:0], events_now};
     end
   end
 
-  logic [Depth-1:0] valid_q;
-  logic [Depth-1:0] fired_q;
+  // MSHRs whose fill is accepted and that have not retired yet: each will be
+  // free within the retirement bound, so its waiter is woken now
+  logic [KN_MSHR_W:0] filled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filled_q <= '0;
+    end else if (mem_fill_i != mshr_retire_i) begin
+      filled_q <= mem_fill_i ? filled_q + 1'b1 : filled_q - 1'b1;
+    end
+  end
+
+  // Slots
+  slot_e [Depth-1:0] state_q;
+  logic [Depth-1:0] seen_q;
   kn_tp_replay_t [Depth-1:0] entry_q;
   // blocker_q[i][j]: entry j is older than entry i and has its line
   logic [Depth-1:0][Depth-1:0] blocker_q;
   // older_q[i][j]: entry j is older than entry i
   logic [Depth-1:0][Depth-1:0] older_q;
 
-  // Free slot for a push
+  logic [Depth-1:0] valid_q;
+  logic [Depth-1:0] queued;
   logic [Depth-1:0] free;
-  logic [Depth-1:0] push_slot;
 
-  assign free = ~valid_q;
-  assign push_slot = push_i ? (free & ~(free - 1'b1)) : '0;
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      valid_q[slot] = state_q[slot] != SlotFree;
+      queued[slot]  = state_q[slot] == SlotQueued;
+      free[slot]    = state_q[slot] == SlotFree;
+    end
+  end
 
-  // Selection: fired, not behind an older entry of its line, oldest
+  // Popped slot on its way from the pick to T4
+  logic [3:0] flight_valid_q;
+  logic [3:0][SlotW-1:0] flight_slot_q;
+  logic [SlotW-1:0] select_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_valid_q <= '0;
+      flight_slot_q  <= '0;
+    end else begin
+      flight_valid_q <= {flight_valid_q[2:0], pop_i && out_valid_o};
+      flight_slot_q  <= {flight_slot_q[2:0], select_slot};
+    end
+  end
+
+  logic repush;
+  logic new_push;
+  logic [Depth-1:0] new_slot;
+  logic [Depth-1:0] t4_slot;
+
+  assign repush   = push_i && flight_valid_q[3];
+  assign new_push = push_i && !flight_valid_q[3];
+  assign new_slot = new_push ? (free & ~(free - 1'b1)) : '0;
+  assign t4_slot  = flight_valid_q[3] ? (Depth'(1) << flight_slot_q[3]) : '0;
+
+  // Levels: a waiter is woken while the free entries outnumber the older
+  // waiters of its resource, queued or in flight
+  logic [AvailW-1:0] mshr_avail;
+  logic [Depth-1:0][RankW:0] rank;
+  logic [Depth-1:0] level_up;
+
+  assign mshr_avail = AvailW'(mshr_free_count_i) + AvailW'(filled_q);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      rank[slot] = '0;
+      for (int unsigned other = 0; other < Depth; other++) begin
+        if (valid_q[other] && older_q[slot][other] && same_resource(
+                entry_q[other].cause, entry_q[slot].cause
+            )) begin
+          rank[slot] = rank[slot] + 1'b1;
+        end
+      end
+      unique case (entry_q[slot].cause)
+        KN_RPL_MSHR_FULL: level_up[slot] = mshr_avail > AvailW'(rank[slot]);
+        KN_RPL_WB_FULL: level_up[slot] = mem_wb_free_count_i > (KN_WB_W + 1)'(rank[slot]);
+        KN_RPL_MTRK_FULL: level_up[slot] = mem_trk_free_count_i > (KN_MTRK_W + 1)'(rank[slot]);
+        default: level_up[slot] = 1'b0;
+      endcase
+    end
+  end
+
+  // The level is registered to keep the free counts off the pick path. A
+  // slot written in this cycle starts from a low level, because the level
+  // computed now belongs to its previous entry.
+  logic [Depth-1:0] level_q;
+  logic [Depth-1:0] pushed;
+
+  assign pushed = new_slot | (repush ? t4_slot : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_q <= '0;
+    end else begin
+      level_q <= level_up & ~pushed;
+    end
+  end
+
+  // Selection: woken, not behind an older entry of its line, oldest
   logic [Depth-1:0] ready;
   logic [Depth-1:0] oldest_ready;
   logic [Depth-1:0] select;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      ready[slot] = valid_q[slot] && fired_q[slot] && ((blocker_q[slot] & valid_q) == '0);
+      ready[slot] = queued[slot] && (seen_q[slot] || level_q[slot])
+          && ((blocker_q[slot] & valid_q) == '0);
     end
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       oldest_ready[slot] = ready[slot] && ((older_q[slot] & ready) == '0);
@@ -143,96 +254,104 @@ module kn_replay_q
   always_comb begin
     out_op_o = '0;
     out_cause_o = KN_RPL_NONE;
+    select_slot = '0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       if (select[slot]) begin
         out_op_o = entry_q[slot].op;
         out_cause_o = entry_q[slot].cause;
+        select_slot = SlotW'(slot);
       end
     end
   end
 
   assign out_valid_o = select != '0;
 
-  // Push relations
+  // Push
   logic [Depth-1:0] push_same_line;
-  logic [Depth-1:0] push_older;
-  logic push_fired;
+  logic push_seen;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       push_same_line[slot] = kn_op_by_line(entry_q[slot].op) && kn_op_by_line(push_entry_i.op) &&
           (entry_q[slot].op.line == push_entry_i.op.line);
-      push_older[slot] = kn_age_older(entry_q[slot].op.age, push_entry_i.op.age);
     end
   end
 
   always_comb begin
-    push_fired = wakes(events_now, push_entry_i.cause, push_entry_i.op.line);
-    for (int unsigned stage = 0; stage < HistoryDepth - 1; stage++) begin
-      push_fired = push_fired || wakes(history_q[stage], push_entry_i.cause, push_entry_i.op.line);
+    push_seen = wakes(events_now, push_entry_i.cause, push_entry_i.op.line);
+    for (int unsigned stage = 0; stage < HistoryDepth; stage++) begin
+      push_seen = push_seen || wakes(history_q[stage], push_entry_i.cause, push_entry_i.op.line);
     end
   end
 
   logic [Depth-1:0] pop_slot;
 
-  assign pop_slot = pop_i ? select : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else if (push_i || pop_i) begin
-      valid_q <= (valid_q & ~pop_slot) | push_slot;
-    end
-  end
+  assign pop_slot = (pop_i && out_valid_o) ? select : '0;
 
   for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        fired_q[slot] <= 1'b0;
-      end else if (push_slot[slot]) begin
-        fired_q[slot] <= push_fired;
-      end else if (valid_q[slot] && !fired_q[slot]) begin
-        fired_q[slot] <= wakes(events_now, entry_q[slot].cause, entry_q[slot].op.line);
+        state_q[slot] <= SlotFree;
+      end else if (pushed[slot]) begin
+        state_q[slot] <= SlotQueued;
+      end else if (t4_slot[slot]) begin
+        state_q[slot] <= SlotFree;
+      end else if (pop_slot[slot]) begin
+        state_q[slot] <= SlotFlight;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        seen_q[slot] <= 1'b0;
+      end else if (pushed[slot]) begin
+        seen_q[slot] <= push_seen;
+      end else if (queued[slot] && !seen_q[slot]) begin
+        seen_q[slot] <= wakes(events_now, entry_q[slot].cause, entry_q[slot].op.line);
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (push_slot[slot]) begin
+      if (pushed[slot]) begin
         entry_q[slot] <= push_entry_i;
       end
     end
 
-    // Row of a new entry, and its column in the other rows
+    // A new entry is younger than every occupied slot; a replayed one keeps
+    // its row and column
     always_ff @(posedge clk_i) begin
       for (int unsigned other = 0; other < Depth; other++) begin
-        if (push_slot[slot]) begin
-          blocker_q[slot][other] <= valid_q[other] && push_same_line[other] && push_older[other];
-          older_q[slot][other]   <= valid_q[other] && push_older[other];
-        end else if (push_slot[other]) begin
-          blocker_q[slot][other] <= push_same_line[slot] && !push_older[slot];
-          older_q[slot][other]   <= !push_older[slot];
+        if (new_slot[slot]) begin
+          blocker_q[slot][other] <= valid_q[other] && push_same_line[other];
+          older_q[slot][other]   <= valid_q[other];
+        end else if (new_slot[other]) begin
+          blocker_q[slot][other] <= 1'b0;
+          older_q[slot][other]   <= 1'b0;
         end
       end
     end
   end
 
-  // Rule 2 lookup
+  // Rule 2 lookup. A new operation in T2 is younger than every entry, and a
+  // replayed one reads its own row.
+  logic [Depth-1:0] lookup_older;
+
+  assign lookup_older = flight_valid_q[1] ? older_q[flight_slot_q[1]] : '1;
+
   always_comb begin
     lookup_match_t2_o = 1'b0;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      if (valid_q[slot] && lookup_by_line_t2_i && kn_op_by_line(
+      if (valid_q[slot] && lookup_older[slot] && lookup_by_line_t2_i && kn_op_by_line(
               entry_q[slot].op
-          ) && (entry_q[slot].op.line == lookup_line_t2_i) && kn_age_older(
-              entry_q[slot].op.age, lookup_age_t2_i
-          )) begin
+          ) && (entry_q[slot].op.line == lookup_line_t2_i)) begin
         lookup_match_t2_o = 1'b1;
       end
     end
   end
 
-  assign free_count_o = CountW'(Depth) - CountW'($countones(valid_q));
+  assign free_count_o = CountW'(Depth) - CountW'($countones(queued));
 
-  // Oldest waiter per resource
+  // Oldest queued waiter per resource
   always_comb begin
     for (int unsigned resource = 0; resource < KN_RSV_NUM; resource++) begin
       logic [Depth-1:0] waiting;
@@ -243,7 +362,7 @@ module kn_replay_q
         default: cause = KN_RPL_MTRK_FULL;
       endcase
       for (int unsigned slot = 0; slot < Depth; slot++) begin
-        waiting[slot] = valid_q[slot] && (entry_q[slot].cause == cause);
+        waiting[slot] = queued[slot] && (entry_q[slot].cause == cause);
       end
       rsv_valid_o[resource] = waiting != '0;
       rsv_age_o[resource]   = '0;

@@ -1,0 +1,47 @@
+"""Replay-queue tests on the tag-pipeline testbench: order through a long wait."""
+
+import os
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from tagpipe_env import Env
+
+NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
+
+# New operations picked while the first one waits, more than half the age space
+FILLER_PICKS = 2100
+
+
+@cocotb.test()
+async def long_wait_keeps_line_order(dut):
+    """A read refused by a full secondary list waits in the queue while more
+    than 2,047 new operations are picked. A write to its line that arrives
+    after them must still commit after it."""
+    env = Env(dut, NUM_SETS, seed=11, fill_lat=(9000, 9000), rsp_lat=(1, 2))
+    await env.reset()
+    filler = [env.line(3, 50 + tag) for tag in range(8)]
+    for line in filler:
+        env.op("WRITE", line, full=True)
+    await env.drain()
+
+    line = env.line(5, 70)
+    env.op("READ", line)
+    for _ in range(7):
+        env.op("READ", line)
+    waiter = env.op("READ", line)
+    for index in range(FILLER_PICKS):
+        env.op("READ", filler[index % len(filler)])
+    writer = env.op("WRITE", line, full=True)
+
+    while writer["age"] == 0:
+        await FallingEdge(dut.clk_i)
+    assert waiter["age"] != 0, "the waiting read was never picked"
+    assert writer["age"] - waiter["age"] > 2047, f"ages {waiter['age']} and {writer['age']} too close"
+    assert waiter["age"] not in env.committed, "the read did not wait for the fill"
+    assert env.replays["SEC_FULL"] > 0, "the secondary list never refused the read"
+
+    await env.drain(limit=30000)
+    assert env.committed[waiter["age"]] < env.committed[writer["age"]], "write committed ahead of the read"
+    await env.check_counters([0])
+    env.finish()

@@ -1,0 +1,24 @@
+"""Replay-queue tests on the tag-pipeline testbench."""
+
+import pytest
+
+import kn_sim
+
+SOURCES = (kn_sim.COMMON + kn_sim.read_filelist("rtl/tagpipe.f") + kn_sim.read_filelist("rtl/tagpipe_checkers.f")
+           + ["dv/unit/tagpipe/kn_tagpipe_tb.sv"])
+NUM_SETS = 16
+
+
+@pytest.mark.parametrize("testcase", [
+    "long_wait_keeps_line_order",
+])
+def test_replay_q(testcase):
+    kn_sim.run(
+        "kn_tagpipe_tb",
+        SOURCES,
+        "cocotb_replay_q",
+        name=f"tagpipe_{NUM_SETS}",
+        parameters={"NUM_SETS": NUM_SETS},
+        testcase=testcase,
+        extra_env={"KN_NUM_SETS": str(NUM_SETS)},
+    )
