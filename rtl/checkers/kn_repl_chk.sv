@@ -1,4 +1,5 @@
-// Bound checker of kn_repl: victim legality and counter bounds
+// Bound checker of kn_repl: victim legality, counter bounds and the hit and
+// miss counts read by the monitors
 module kn_repl_chk
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
@@ -22,7 +23,16 @@ module kn_repl_chk
     input logic                                 stash_dec0_t4_i,
     input logic [KN_PART_W-1:0]                 stash_dec0_part_t4_i,
     input logic [ KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q,
-    input logic [ KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_q
+    input logic [ KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_q,
+
+    input logic                         hit_t4_i,
+    input logic                         miss_t4_i,
+    input logic         [KN_PART_W-1:0] count_part_t4_i,
+    input logic                         count_init_q,
+    input logic                         stat_req_i,
+    input kn_stat_req_t                 stat_req_info_i,
+    input logic                         stat_valid_o,
+    input logic         [         63:0] stat_data_o
 );
 
   bit reset_seen = 1'b0;
@@ -63,5 +73,37 @@ module kn_repl_chk
   a_stash_occupancy_no_underflow :
   assert property (@(posedge clk_i) disable iff (check_off)
       stash_dec0_t4_i |-> stash_occ_q[stash_dec0_part_t4_i] != '0);
+
+  // Hit and miss counts against counters of the checker's own
+  longint unsigned hits_model[KN_PARTS];
+  longint unsigned misses_model[KN_PARTS];
+  longint unsigned stat_expect_q;
+  logic stat_count_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int part = 0; part < KN_PARTS; part++) begin
+        hits_model[part]   <= 0;
+        misses_model[part] <= 0;
+      end
+      stat_count_q <= 1'b0;
+    end else begin
+      if (hit_t4_i) hits_model[count_part_t4_i] <= hits_model[count_part_t4_i] + 1;
+      if (miss_t4_i) misses_model[count_part_t4_i] <= misses_model[count_part_t4_i] + 1;
+      stat_count_q <= stat_req_i && (stat_req_info_i.kind inside {KN_STAT_HITS, KN_STAT_MISSES});
+      stat_expect_q <= (stat_req_info_i.kind == KN_STAT_HITS) ?
+          hits_model[stat_req_info_i.part] : misses_model[stat_req_info_i.part];
+    end
+  end
+
+  a_count_matches_model :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      stat_valid_o && stat_count_q |-> stat_data_o == 64'(stat_expect_q[KN_TP_STAT_W-1:0]))
+  else $error("hit or miss count %0d, expected %0d", stat_data_o, stat_expect_q);
+
+  // The count RAM is cleared before the first update and monitor read
+  a_no_count_during_init :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      count_init_q |-> !hit_t4_i && !miss_t4_i && !stat_req_i);
 
 endmodule

@@ -46,5 +46,13 @@ bind kn_repl kn_repl_chk u_kn_repl_chk (
     .stash_dec0_t4_i     (stash_dec0_t4_i),
     .stash_dec0_part_t4_i(stash_dec0_part_t4_i),
     .occ_q               (occ_q),
-    .stash_occ_q         (stash_occ_q)
+    .stash_occ_q         (stash_occ_q),
+    .hit_t4_i            (hit_t4_i),
+    .miss_t4_i           (miss_t4_i),
+    .count_part_t4_i     (count_part_t4_i),
+    .count_init_q        (count_init_q),
+    .stat_req_i          (stat_req_i),
+    .stat_req_info_i     (stat_req_info_i),
+    .stat_valid_o        (stat_valid_o),
+    .stat_data_o         (stat_data_o)
 );

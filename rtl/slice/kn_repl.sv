@@ -1,8 +1,10 @@
 // Replacement and partition accounting. It holds the partition table RAM,
-// the per-partition occupancy, stash occupancy, hit and miss counters, the
-// T2 quota compare, and the T3 victim choice over the candidate ways with
-// 2-bit RRIP and the quota rules (own lines only at the quota, eviction of an
-// own line without allocation above it or when the mask has moved away).
+// the per-partition counters, the T2 quota compare, and the T3 victim choice
+// over the candidate ways with 2-bit RRIP and the quota rules (own lines only
+// at the quota, eviction of an own line without allocation above it or when
+// the mask has moved away). Hit and miss counts live in a RAM updated by a
+// read-modify-write behind T4; occupancy and stash occupancy stay in flops
+// because three partitions can change in one cycle.
 module kn_repl
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
@@ -89,18 +91,14 @@ module kn_repl
   );
 
   // Counters
-  logic [KN_PARTS-1:0][  KN_QUOTA_W-1:0] occ_q;
-  logic [KN_PARTS-1:0][  KN_QUOTA_W-1:0] stash_occ_q;
-  logic [KN_PARTS-1:0][KN_TP_STAT_W-1:0] hits_q;
-  logic [KN_PARTS-1:0][KN_TP_STAT_W-1:0] misses_q;
+  logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q;
+  logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_q;
 
   for (genvar part = 0; part < KN_PARTS; part++) begin : g_part
     logic [1:0] occ_up;
     logic [1:0] occ_down;
     logic [1:0] stash_up;
     logic [1:0] stash_down;
-    logic hit_up;
-    logic miss_up;
 
     assign occ_up = {1'b0, occ_inc_t4_i && (occ_inc_part_t4_i == part)};
     assign occ_down = 2'(occ_dec0_t4_i && (occ_dec0_part_t4_i == part))
@@ -108,8 +106,6 @@ module kn_repl
     assign stash_up = {1'b0, stash_inc_t4_i && (stash_inc_part_t4_i == part)};
     assign stash_down = 2'(stash_dec0_t4_i && (stash_dec0_part_t4_i == part))
         + 2'(stash_dec1_t4_i && (stash_dec1_part_t4_i == part));
-    assign hit_up = hit_t4_i && (count_part_t4_i == part);
-    assign miss_up = miss_t4_i && (count_part_t4_i == part);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -126,23 +122,148 @@ module kn_repl
         stash_occ_q[part] <= stash_occ_q[part] + KN_QUOTA_W'(stash_up) - KN_QUOTA_W'(stash_down);
       end
     end
+  end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hits_q[part] <= '0;
-      end else if (hit_up) begin
-        hits_q[part] <= hits_q[part] + 1'b1;
-      end
-    end
+  // Hit and miss counts. An update reads its row from the update copy in T4
+  // and writes both copies in T5; the status copy serves the monitor reads.
+  // The row written in the cycle of a read is not in the read data, so the
+  // last write is kept and forwarded to the next update and status answer.
+  typedef struct packed {
+    logic [KN_TP_STAT_W-1:0] hits;
+    logic [KN_TP_STAT_W-1:0] misses;
+  } count_row_t;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        misses_q[part] <= '0;
-      end else if (miss_up) begin
-        misses_q[part] <= misses_q[part] + 1'b1;
+  logic count_init_q;
+  logic [KN_PART_W-1:0] count_init_part_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_init_q <= 1'b1;
+      count_init_part_q <= '0;
+    end else if (count_init_q) begin
+      count_init_part_q <= count_init_part_q + 1'b1;
+      if (count_init_part_q == KN_PART_W'(KN_PARTS - 1)) begin
+        count_init_q <= 1'b0;
       end
     end
   end
+
+  logic count_t4;
+  logic count_t5_q;
+  logic hit_t5_q;
+  logic miss_t5_q;
+  logic [KN_PART_W-1:0] count_part_t5_q;
+  count_row_t count_rd_row_t5;
+  count_row_t count_base_t5;
+  count_row_t count_wr_row;
+  logic count_we;
+  logic [KN_PART_W-1:0] count_wr_part;
+  logic last_wr_q;
+  logic [KN_PART_W-1:0] last_wr_part_q;
+  count_row_t last_wr_row_q;
+
+  assign count_t4 = hit_t4_i || miss_t4_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_t5_q <= 1'b0;
+    end else begin
+      count_t5_q <= count_t4;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (count_t4) begin
+      hit_t5_q <= hit_t4_i;
+      miss_t5_q <= miss_t4_i;
+      count_part_t5_q <= count_part_t4_i;
+    end
+  end
+
+  kn_ram_1r1w #(
+      .DEPTH(KN_PARTS),
+      .WIDTH($bits(count_row_t))
+  ) u_count_ram (
+      .clk_i     (clk_i),
+      .pwr_down_i(1'b0),
+      .we_i      (count_we),
+      .waddr_i   (count_wr_part),
+      .wdata_i   (count_wr_row),
+      .re_i      (count_t4),
+      .raddr_i   (count_part_t4_i),
+      .rdata_o   (count_rd_row_t5)
+  );
+
+  assign count_base_t5 = (last_wr_q && (last_wr_part_q == count_part_t5_q))
+      ? last_wr_row_q : count_rd_row_t5;
+
+  always_comb begin
+    count_wr_row = '{
+        hits: count_base_t5.hits + KN_TP_STAT_W'(hit_t5_q),
+        misses: count_base_t5.misses + KN_TP_STAT_W'(miss_t5_q)
+    };
+    count_we = count_t5_q;
+    count_wr_part = count_part_t5_q;
+    if (count_init_q) begin
+      count_wr_row = '0;
+      count_we = 1'b1;
+      count_wr_part = count_init_part_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_wr_q <= 1'b0;
+    end else begin
+      last_wr_q <= count_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (count_we) begin
+      last_wr_part_q <= count_wr_part;
+      last_wr_row_q  <= count_wr_row;
+    end
+  end
+
+  logic count_stat_rd;
+  logic count_stat_q;
+  logic [KN_PART_W-1:0] count_stat_part_q;
+  count_row_t count_stat_rd_row;
+  count_row_t count_stat_row;
+
+  assign count_stat_rd = stat_req_i && (stat_req_info_i.kind inside {KN_STAT_HITS, KN_STAT_MISSES});
+
+  kn_ram_1r1w #(
+      .DEPTH(KN_PARTS),
+      .WIDTH($bits(count_row_t))
+  ) u_count_stat_ram (
+      .clk_i     (clk_i),
+      .pwr_down_i(1'b0),
+      .we_i      (count_we),
+      .waddr_i   (count_wr_part),
+      .wdata_i   (count_wr_row),
+      .re_i      (count_stat_rd),
+      .raddr_i   (stat_req_info_i.part),
+      .rdata_o   (count_stat_rd_row)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_stat_q <= 1'b0;
+    end else begin
+      count_stat_q <= count_stat_rd;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (count_stat_rd) begin
+      count_stat_part_q <= stat_req_info_i.part;
+    end
+  end
+
+  assign count_stat_row = (last_wr_q && (last_wr_part_q == count_stat_part_q))
+      ? last_wr_row_q : count_stat_rd_row;
 
   // Quota compare
   logic [KN_QUOTA_W:0] occ_counted;
@@ -257,11 +378,11 @@ module kn_repl
     unique case (stat_req_info_i.kind)
       KN_STAT_OCC: stat_data = 64'(occ_q[stat_req_info_i.part]);
       KN_STAT_STASH_OCC: stat_data = 64'(stash_occ_q[stat_req_info_i.part]);
-      KN_STAT_HITS: stat_data = 64'(hits_q[stat_req_info_i.part]);
-      KN_STAT_MISSES: stat_data = 64'(misses_q[stat_req_info_i.part]);
       default: stat_data = '0;
     endcase
   end
+
+  logic stat_hits_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,10 +396,17 @@ module kn_repl
   always_ff @(posedge clk_i) begin
     if (stat_req_i) begin
       stat_data_q <= stat_data;
+      stat_hits_q <= stat_req_info_i.kind == KN_STAT_HITS;
     end
   end
 
   assign stat_valid_o = stat_valid_q;
-  assign stat_data_o  = stat_data_q;
+
+  always_comb begin
+    stat_data_o = stat_data_q;
+    if (count_stat_q) begin
+      stat_data_o = 64'(stat_hits_q ? count_stat_row.hits : count_stat_row.misses);
+    end
+  end
 
 endmodule
