@@ -67,7 +67,7 @@ Ingress
 
 ``kn_ingress`` picks at most one operation per cycle for the tag pipeline. Requests come from three queues, each a round-robin over port FIFOs. The read queue holds every port's read FIFO, the write queue holds the core ports' write FIFOs, and the stash queue holds the I/O ports' write FIFOs. The stash queue carries the I/O ports' ordinary writes too, so that the writes of one port stay in AW order. Internal operations have priority, in this order: an empty slot asked for by ``kn_data`` (see Fills), ready replays, invalidations after a fill error, then maintenance, scrub, power and ECC-correction operations. The last group takes turns within a sliding window of 16 slots, which holds at most INTERNAL_SHARE of its picks. Ingress takes 0 to 16 and blocks the group completely at 0, although the register block refuses 0. Replays and fill-error invalidations are never limited. An empty queue costs no cycle, so a request that arrives is picked in the next cycle.
 
-Ingress also holds the token buckets of the partition regulators (``kn_regulator``). One bucket is refilled every 4 cycles in turn, so each of the 64 gets RATE tokens once per 256 cycles, capped at BURST. A configuration write refills the bucket to BURST. A request whose partition has no positive balance is not picked, and because a port FIFO keeps its order, the requests behind it in that FIFO wait too. The bucket is charged when a miss commits in T4, so a throttled partition never holds MSHRs while it waits for tokens. The balance can therefore go below zero by the misses already in flight.
+Ingress also holds the token buckets of the partition regulators (``kn_regulator``). One bucket is refilled every 4 cycles in turn, so each of the 64 gets RATE tokens once per 256 cycles, capped at BURST. A configuration write refills the bucket to BURST. A request whose partition has no positive balance is not picked, and because a port FIFO keeps its order, the requests behind it in that FIFO wait too. The bucket is charged when a miss commits in T4, so a throttled partition never holds MSHRs while it waits for tokens. The balance can therefore go below zero by the misses already in flight. Rate and burst sit in a 64-entry RAM that is read in the cycle before a bucket is refilled, and one adder and one decrement serve all 64 buckets, since at most one is refilled and one charged in a cycle. A configuration write in the read cycle is forwarded to the refill that follows.
 
 Each operation gets an age, a sequence number, when it is first picked, and it keeps that age through every replay until it commits.
 
@@ -108,11 +108,11 @@ The pipeline never stalls for a hazard. The operation is replayed instead. It le
 4. A resource freed while replayed operations wait for it (an MSHR, a secondary slot, a write-back entry) is held for the oldest of them, so a replay cannot starve.
 5. Every event that a replay waits for is produced outside the tag pipeline, so a replay cannot deadlock.
 
-A queue entry is ready only when its event has happened and no older entry for its line is still queued. An operation that is replayed a second time goes back into the queue with its original age and so stays ahead of the younger operations to its line. Without ages, a second replay put the older operation at the tail behind a younger one that could then commit first. Ages are 12 bits wide and are compared modulo 4,096.
+A queue entry is ready when it has been woken and no older entry for its line is in the queue. The queue never compares ages. When an entry is pushed, it records in two matrices which of the other entries are older and which of those have its line. A new operation is younger than every entry, because every entry was picked before it. A replayed operation keeps its slot from the pick until T4, where it either commits and frees the slot or goes back into the same slot with its matrix rows unchanged, so it stays ahead of the younger operations to its line however long it waits. While it is in the pipe its slot still holds back the younger entries of its line, and the T2 lookup of rule 2 counts it, so a new operation to its line that is picked shortly before or after it replays. For example, a read that waits 2,100 picks behind a full secondary list still commits before a write to its line that was picked after them. Without the kept slot, a second replay put the older operation at the tail behind a younger one that could then commit first.
 
 The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, a write to a line whose no-allocate MSHR has no reserved memory write, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a victim way whose row is locked by a read-modify-write, and a line with a tracked memory write that it must wait for. RMW-locked ways stay victim candidates, and the miss replays only when the choice lands on a locked one. A set whose candidates are all pending is no replay cause, because that miss is served without allocation.
 
-A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. A miss waiting for a free MSHR is woken when a fill is accepted from memory, not when the entry retires, so it arrives in T4 just as the entry frees. Every wake condition is a level that the queue checks each cycle (a fill accepted, or already accepted, for an entry that has not retired), because an operation that enters the queue one cycle after a one-cycle event would wait forever. When the operation in T4 replays and so overturns the tag state that the operation in T3 decided on, the T3 operation replays too if it is in the same set, with an age compare so that the two cannot replay each other forever.
+A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. Waits for an MSHR, a write-back entry or a tracking entry are levels taken from the free counts that the tables give the T2 lookup. An MSHR counts as free from the moment its fill is accepted, so a miss waiting for one arrives in T4 about when the entry retires. The queue counts these filled entries itself, from the fill and retirement events. A waiter is woken while the free entries of its resource outnumber the older waiters for it, queued or in the pipe, so a single free entry wakes only the oldest waiter, which rule 4 reserves it for. The level is registered and reaches the pick one cycle after the count changes. The line and set causes (a full or closed secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock) and a full response FIFO are woken by their events. A push takes the events of its own cycle and of the two before it, which covers everything since the T2 lookup that chose the cause, so an event cannot slip between the lookup and the queue. The bound checker ``kn_replay_q_chk`` asserts that no entry stays queued for more than 32 cycles while its resource has more free entries than it has older waiters. When the operation in T4 replays and so overturns the tag state that the operation in T3 decided on, the T3 operation replays too if it is in the same set, with an age compare so that the two cannot replay each other forever.
 
 The invalidation that an MSHR sends after a fill error carries the MSHR index. It is exempt from rules 1 to 3 and from the pending check on its own line, because the operations replayed on that line are waiting for the very MSHR that waits for it.
 
@@ -164,7 +164,9 @@ Replacement and partitions
 
 The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the first candidate with the highest RRPV, aging only the candidates. Every read or write hit sets RRPV to 0 unless it carries the no-allocate hint, and allocations insert at the RRPV of the allocation hint.
 
-Each slice holds a copy of the 64-entry partition table (way mask, capacity quota, stash quota, regulator rate, burst and enable) in a small 1R1W RAM read in T1. Next to it are the per-partition occupancy, stash occupancy, hit, miss and memory-byte counters and the token buckets. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state.
+Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask, capacity quota and stash quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state, and both parts take it in that cycle.
+
+The hit and miss counts of a partition share a 96-bit row of a 64-entry RAM. The row of the operation in T4 is read in T4 and written back incremented in T5, and a second copy of the RAM, written alongside, answers the status bus. A read returns the old row when that row is written in the same cycle, so the last write is kept and forwarded to the next update and to a status answer for its partition. A status read therefore sees every count committed before the request, as it did when the counters were flops. The occupancy and stash occupancy counters stay in flops. One operation can change three partitions at once (its own allocation, its victim and a way lost to a tag error), so a RAM version needs three single-writer parts per counter, each read twice per cycle. At 64 x 16 bits each part stays below the macro size and would be built from flops anyway, with more cells than the 64 counters. The memory-byte counters are in ``kn_mem``.
 
 Quota enforcement needs one rule the original plan lacked. A partition at its quota may only replace its own lines, and replacing one with another does not lower its occupancy, so a lowered quota or a moved mask could leave a partition stuck with lines it can never shed. We therefore let a miss of a partition that is above its quota, or at its quota with none of its lines among the candidates but some in other ways of the set, evict one of its own lines in the set and then be served without allocation. The lowest own line outside the mask goes first, then the lowest inside it, with no aging. A write or atomic served without allocation in that case evicts only a clean own line, because an operation allocates at most one memory write and its write-around already takes it. Occupancy falls by one on each such miss until it reaches the quota.
 
@@ -286,7 +288,10 @@ RAMs
      - 32 x 576
      - 1R1W, written at pick
    * - partition table
-     - 64 x 70
+     - 64 x 48 in ``kn_repl``, 64 x 24 (rate and burst) in ``kn_regulator``
+     - 1R1W
+   * - hit and miss counts
+     - 2 x (64 x 96)
      - 1R1W
    * - write-back data, MSHR secondaries
      - chosen by the designers
@@ -309,8 +314,8 @@ The RTL does not yet keep the specification rules below in the cases given. The 
      - Every detected error event increments exactly one counter, and counters never miss an event (*Knighton-LLC interface*, Error counters and error log).
    * - ``kn_data`` also drops an ECC-correction request when its correction FIFO is full. The single-bit error then stays in the row until a later access or the scrubber finds it again.
      - A single-bit data error is followed by an ECC correction that writes the line back (*Knighton-LLC interface*, ECC at the ports).
-   * - A replay-queue entry compares 12-bit ages, and the compare goes wrong once an entry has waited more than 2,047 picks.
-     - Same-line order holds through replays, and an old operation is never held behind a younger one (Replay).
+   * - The tag pipe still compares 12-bit ages modulo 4,096 when it picks the oldest waiter for a freed resource among the replay queue and the pipe stages, and in its T3 order corrections. Once a replay has waited more than 2,047 picks, a freed resource can be reserved for a younger waiter, and an operation can replay once more than needed. Same-line order is kept by the replay queue, which compares no ages.
+     - A resource freed while replayed operations wait for it is held for the oldest of them (Replay, rule 4).
    * - A write or atomic that joins an MSHR clears the monitors of its line in T4, before the fill returns, so it clears them even when the fill fails.
      - A write merged into a fill that fails is not performed and clears no monitor (*Knighton-LLC interface*, Exclusive accesses).
    * - An exclusive read miss sets its monitor in T4, before the fill returns, and the monitor stays set when the fill fails.

@@ -163,10 +163,10 @@ macros.
      - 1,339
      - ``make synth UNIT=kn_maint SIZE=layout``
    * - ``kn_ingress``
-     - 47,611 (9)
-     - 8,448
-     - 122
-     - 1,002
+     - 39,715 (9)
+     - 7,412
+     - 16
+     - 1,072
      - ``make synth UNIT=kn_ingress SIZE=layout``
    * - ``kn_tagpipe``
      - 152,932 (34)
@@ -286,20 +286,20 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``walk_op_q``
      - the same, into the walk operation
    * - ``kn_ingress``
-     - 122
      - 16
+     - 19
      - ``data_ingress_bubble_req_i``
      - ``ingress_tagpipe_op_o``
      - fill bubble request through the pick priority and the operation multiplexer, combinational to the tag pipeline
    * - ``kn_ingress``
-     - 422
-     - 13
+     - 317
+     - 14
      - ``data_ingress_bubble_req_i``
      - ``ingress_maint_ready_o``
      - the same priority into the maintenance ready
    * - ``kn_ingress``
-     - 471
-     - 12
+     - 300
+     - 15
      - ``data_ingress_bubble_req_i``
      - ``ingress_data_fix_ready_o``
      - the same priority into the ECC-correction ready
@@ -408,8 +408,9 @@ misses by 68 ps on the victim path from the way power-down input. That input
 comes straight from a flop in ``kn_maint``, so the path may pass inside the
 slice, but the unit result stands until the ``kn_top`` synthesis shows it.
 
-Only ``kn_csr`` and ``kn_maint`` are under the 40,000-cell layout limit. The
-other units are refused by ``make pnr`` until they are split or reduced. The
+Only ``kn_csr``, ``kn_maint`` and ``kn_ingress`` are under the 40,000-cell
+layout limit, and ``kn_ingress`` has not been laid out yet. The other units are
+refused by ``make pnr`` until they are split or reduced. The
 largest contributors are flop tables that could be RAMs or could be shared:
 
 .. list-table::
@@ -434,8 +435,8 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 86,389
      - two copies of the 64 tracked write lines (``u_stat.lines_q`` and ``u_wr.trk_line_q``, 2,688 flops each) and the W FIFO (1,761 flops)
    * - ``kn_ingress``
-     - 47,611
-     - the per-port two-line data FIFOs (2,304 flops) and the 64 token buckets in flops (2,560)
+     - 39,715
+     - the per-port two-line data FIFOs (2,304 flops), the regulator's rate and burst RAM (1,536 bits, below the macro size, so flops) and the 64 bucket balances (1,024 flops). The buckets share one refill adder and one decrement.
 
 Not run yet
 ~~~~~~~~~~~

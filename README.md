@@ -53,17 +53,17 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. A new ECC_INJECT write in the one or two cycles between a flip and the register block clearing ARM is lost.
 - `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
 - kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
-- A replay-queue entry waiting for an MSHR is woken by fill and retirement events remembered for three cycles, not by a level as *Protocol models* asks; the directed test passes because a retirement follows every fill, but the wake is not a level.
-- The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
+- The replay queue keeps order without comparing ages, but the tag pipe still compares 12-bit ages modulo 4,096 when it reserves a freed MSHR, write-back or tracking entry for the oldest waiter and in its T3 order corrections. After a wait of more than 2,047 picks a freed entry can go to a younger waiter, and an operation can replay once more than needed (found by reading the RTL, no test shows it).
+- Replay-queue waits on a secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock or the response FIFO are still woken by events (caught from the T2 lookup onward), not by levels. A level needs per-entry MSHR list state and the tracked-line and row-lock tables by line, which kn_tagpipe's ports do not carry.
 - Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface*.
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
-- Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
+- Mutants: rows 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Row 23 changes a reset value that is never read and is equivalent by argument; the two waivers allowed are already used by rows 8 and 9. Row 14 left the table because its line (the reset of the replay queue's event flag) is gone, and no row has been drawn in its place yet.
 - The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
 - Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
 - The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
 - The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
-- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
+- Five of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. kn_ingress is now under the limit (39,715 cells) but has not been laid out. The largest contributors are tables held in flops (occupancy counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
 - The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
 - kn_mshr synthesizes only with `SYNTH_MEMORY_MAX_BITS=4736`, because its 64-entry record table is an unpacked array that Yosys takes for a memory.
 
