@@ -17,6 +17,10 @@ bind kn_tagpipe kn_tagpipe_chk #(
     .err_count                     (u_errors.fifo_count),
     .queue_valid_q                 (u_replay_q.valid_q),
     .queue_entry_q                 (u_replay_q.entry_q),
+    .queue_older_q                 (u_replay_q.older_q),
+    .queue_select                  (u_replay_q.select),
+    .queue_flight_t4               (u_replay_q.flight_valid_q[3]),
+    .queue_flight_slot_t4          (u_replay_q.flight_slot_q[3]),
     .queue_free                    (queue_free),
     .ingress_tagpipe_valid_i       (ingress_tagpipe_valid_i),
     .ingress_tagpipe_op_i          (ingress_tagpipe_op_i),
@@ -44,5 +48,13 @@ bind kn_repl kn_repl_chk u_kn_repl_chk (
     .stash_dec0_t4_i     (stash_dec0_t4_i),
     .stash_dec0_part_t4_i(stash_dec0_part_t4_i),
     .occ_q               (occ_q),
-    .stash_occ_q         (stash_occ_q)
+    .stash_occ_q         (stash_occ_q),
+    .hit_t4_i            (hit_t4_i),
+    .miss_t4_i           (miss_t4_i),
+    .count_part_t4_i     (count_part_t4_i),
+    .count_init_q        (count_init_q),
+    .stat_req_i          (stat_req_i),
+    .stat_req_info_i     (stat_req_info_i),
+    .stat_valid_o        (stat_valid_o),
+    .stat_data_o         (stat_data_o)
 );
