@@ -15,11 +15,12 @@ module kn_mshr_chk
     parameter int unsigned FILL_SLOTS = 4,
     parameter int unsigned BANK_WAIT_MAX = 24,
     // Invalidation offer to ingress acceptance, and acceptance to its commit
+    // in T4. kn_slice_chk checks both at the slice.
     parameter int unsigned INVAL_ACCEPT_MAX = 16,
-    parameter int unsigned INVAL_COMMIT_MAX = 6,
+    parameter int unsigned INVAL_COMMIT_MAX = 4,
     // The tail is held while two ops may still append, closed lists are
-    // written in walk order, and the invalidation and retirement picks take
-    // the lowest index first
+    // written in walk order, waiting invalidations are offered in turn and
+    // retirement takes the lowest index first
     parameter int unsigned WALK_MAX = 2 + KN_SEC_MAX * (POP_WAIT_MAX + 1),
     parameter int unsigned CLOSED_MAX = FILL_SLOTS * (BANK_WAIT_MAX + 1),
     parameter int unsigned RETIRE_WAIT_MAX = NUM_ENTRIES - 1,
@@ -64,7 +65,7 @@ module kn_mshr_chk
 
     // Internal state
     input logic           [NUM_ENTRIES-1:0] valid_q,
-    input kn_mshr_alloc_t                   record_q      [NUM_ENTRIES],
+    input kn_mshr_alloc_t [NUM_ENTRIES-1:0] record_q,
     input logic           [     CountW-1:0] count_q       [NUM_ENTRIES],
     input logic                             merge_active_q
     /* verilator lint_on UNUSEDSIGNAL */

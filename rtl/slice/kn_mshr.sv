@@ -111,7 +111,7 @@ module kn_mshr
   entry_state_e state_d[NUM_ENTRIES];
   logic [CountW-1:0] count_q[NUM_ENTRIES];
   logic [CountW-1:0] count_d[NUM_ENTRIES];
-  kn_mshr_alloc_t record_q[NUM_ENTRIES];
+  kn_mshr_alloc_t [NUM_ENTRIES-1:0] record_q;
   logic [NUM_ENTRIES-1:0] dirty_set;
   logic [KN_MSHR_W:0] free_count_q;
 
@@ -181,17 +181,37 @@ module kn_mshr
   assign mshr_tagpipe_hit_t2_o = |line_hit;
   assign mshr_tagpipe_idx_t2_o = KN_MSHR_W'(hit_idx);
 
-  // Pending ways of the set and their records
+  // Pending ways of the set. The tag pipe repairs a pending way from the
+  // tag, partition and stash bit only, so we send those and leave the other
+  // fields of the record zero. The set bits come from the lookup itself.
+  logic [KN_WAYS-1:0][KN_LINE_W-SET_W-1:0] pending_tag;
+  logic [KN_WAYS-1:0][KN_PART_W-1:0] pending_part;
+  logic [KN_WAYS-1:0] pending_stash;
+  logic [KN_WAYS-1:0][NUM_ENTRIES-1:0] pending_sel;
+
   always_comb begin
     mshr_tagpipe_pending_ways_t2_o = '0;
-    mshr_tagpipe_pending_info_t2_o = '0;
+    pending_tag = '0;
+    pending_part = '0;
+    pending_stash = '0;
     for (int w = 0; w < KN_WAYS; w++) begin
       for (int i = 0; i < NUM_ENTRIES; i++) begin
-        if (set_hit[i] && (record_q[i].way == KN_WAY_W'(w))) begin
-          mshr_tagpipe_pending_ways_t2_o[w] = 1'b1;
-          mshr_tagpipe_pending_info_t2_o[w] |= record_q[i];
-        end
+        pending_sel[w][i] = set_hit[i] && (record_q[i].way == KN_WAY_W'(w));
+        pending_tag[w] |= {(KN_LINE_W - SET_W) {pending_sel[w][i]}} &
+            record_q[i].line[KN_LINE_W-1:SET_W];
+        pending_part[w] |= {KN_PART_W{pending_sel[w][i]}} & record_q[i].part;
+        pending_stash[w] |= pending_sel[w][i] & record_q[i].stash;
       end
+      mshr_tagpipe_pending_ways_t2_o[w] = |pending_sel[w];
+    end
+  end
+
+  always_comb begin
+    mshr_tagpipe_pending_info_t2_o = '0;
+    for (int w = 0; w < KN_WAYS; w++) begin
+      mshr_tagpipe_pending_info_t2_o[w].line  = {pending_tag[w], tagpipe_mshr_line_t2_i[SET_W-1:0]};
+      mshr_tagpipe_pending_info_t2_o[w].part  = pending_part[w];
+      mshr_tagpipe_pending_info_t2_o[w].stash = pending_stash[w];
     end
   end
 
