@@ -140,6 +140,7 @@ module kn_mem
   logic [KN_LINE_W-1:0] awline;
   logic [KN_PART_W-1:0] awpart;
   logic b_enable;
+  logic stat_hold;
   logic b_err;
   logic [KN_LINE_W-1:0] b_err_line;
 
@@ -175,6 +176,7 @@ module kn_mem
       .fwd_valid_o     (fwd_valid),
       .fwd_fill_o      (fwd_fill),
       .fwd_take_i      (fwd_take),
+      .aw_hold_i       (stat_hold),
       .awvalid_o       (m_axi_awvalid_o),
       .awready_i       (m_axi_awready_i),
       .awid_o          (m_axi_awid_o),
@@ -232,7 +234,18 @@ module kn_mem
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign m_axi_arvalid_o = !ar_empty;
+  // A waiting status read holds back a new AR; one already shown stays
+  logic ar_shown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_shown_q <= 1'b0;
+    end else begin
+      ar_shown_q <= m_axi_arvalid_o && !m_axi_arready_i;
+    end
+  end
+
+  assign m_axi_arvalid_o = !ar_empty && (!stat_hold || ar_shown_q);
   assign m_axi_arid_o = KN_MEM_ID_W'(ar_head.idx);
   assign m_axi_araddr_o = {ar_head.line, KN_OFFS_W'(0)};
   assign m_axi_arlen_o = 8'd0;
@@ -361,6 +374,7 @@ module kn_mem
       .rd_part_i          (ar_head.part),
       .wr_count_i         (m_axi_awvalid_o && m_axi_awready_i),
       .wr_part_i          (awpart),
+      .stat_hold_o        (stat_hold),
       .csr_stat_req_i     (csr_stat_req_i),
       .csr_stat_req_info_i(csr_stat_req_info_i),
       .stat_valid_o       (mem_csr_stat_valid_o),

@@ -54,7 +54,8 @@ module kn_mem_wr
     output kn_fill_t                 fwd_fill_o,
     input  logic                     fwd_take_i,
 
-    // Memory write channels
+    // Memory write channels; aw_hold_i keeps a new AW back
+    input  logic                   aw_hold_i,
     output logic                   awvalid_o,
     input  logic                   awready_i,
     output logic [KN_MEM_ID_W-1:0] awid_o,
@@ -356,7 +357,17 @@ module kn_mem_wr
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign awvalid_o = !aw_empty;
+  logic aw_shown_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_shown_q <= 1'b0;
+    end else begin
+      aw_shown_q <= awvalid_o && !awready_i;
+    end
+  end
+
+  assign awvalid_o = !aw_empty && (!aw_hold_i || aw_shown_q);
   assign awid_o = KN_MEM_ID_W'(aw_head.trk);
   assign awline_o = aw_head.line;
   assign awpart_o = aw_head.part;

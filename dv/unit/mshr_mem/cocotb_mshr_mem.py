@@ -1,9 +1,9 @@
 """Directed and random scenarios of kn_mshr with kn_mem."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from mshr_mem_env import LINE_BYTES, RESP_SLVERR, Env
+from mshr_mem_env import LINE_BYTES, RESP_SLVERR, Env, Op
 
 FULL = (1 << LINE_BYTES) - 1
 
@@ -183,7 +183,129 @@ async def test_random_mix(dut):
         if len(env.outstanding) > 200:
             await env.drain()
     await env.drain()
+
+    # No-allocate misses that reserve a write entry for their merged bytes,
+    # and forwards from the write-back buffer while R beats wait for the fill port
+    env.backpressure(aw=0.3, w=0.8, ar=0.2, r=0.2, b=0.3)
+    env.fill_ready_rate = 0.5
+    for n in range(400):
+        line = rng.choice(env.lines)
+        choice = rng.random()
+        if choice < 0.1:
+            env.write_around(line, pattern(n + 3000), rng.getrandbits(LINE_BYTES))
+        elif choice < 0.35:
+            if line in env.cache:
+                env.evict(line)
+                await cycles(env, rng.randint(0, 12))
+            env.write(line, pattern(n + 2000), rng.getrandbits(LINE_BYTES), no_alloc=True, reserve=True)
+        elif choice < 0.7 and line in env.cache:
+            env.evict(line)
+            await cycles(env, rng.randint(4, 12))
+            env.read(line)
+        else:
+            env.read(line)
+        await cycles(env, rng.randint(0, 3))
+        if len(env.outstanding) > 200:
+            await env.drain()
+    reserved = sum(1 for e in env.mshr_history if e["wr_reserved"])
+    forwards = sum(1 for e in env.mshr_history if e["fwd"])
+    dut._log.info("reserved no-allocate misses %d, forwards %d", reserved, forwards)
+    assert reserved > 0 and forwards > 0
+    await env.drain()
     env.check_memory()
+
+
+STAT_MEM_BYTES = 4
+
+
+async def read_mem_bytes(env, part):
+    """One status-bus read of a partition's memory byte counter."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.stat_kind.value = STAT_MEM_BYTES
+    dut.stat_part.value = part
+    dut.stat_req.value = 1
+    request = env.cycle
+    await FallingEdge(dut.clk)
+    dut.stat_req.value = 0
+    for _ in range(64):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.stat_valid.value):
+            return request, env.cycle, int(dut.stat_data.value)
+    raise AssertionError(f"no status answer for partition {part}")
+
+
+@cocotb.test()
+async def test_byte_counters(dut):
+    """Memory byte counters per partition under traffic, read over the status bus."""
+    env = Env(dut, seed=18, rd_latency=12, wr_latency=12, num_lines=32)
+    await env.start()
+    env.backpressure(aw=0.2, w=0.3, ar=0.2, r=0.2, b=0.2)
+    env.fill_ready_rate = 0.8
+    rng = env.rng
+    part_of = {line: rng.randrange(8) * 9 for line in env.lines}
+
+    # Reference: every AR and AW handshake, by cycle and partition
+    handshakes = []
+
+    async def monitor():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            for valid, ready, addr in (("m_axi_arvalid", "m_axi_arready", "m_axi_araddr"),
+                                       ("m_axi_awvalid", "m_axi_awready", "m_axi_awaddr")):
+                if int(getattr(dut, valid).value) and int(getattr(dut, ready).value):
+                    line = int(getattr(dut, addr).value) // LINE_BYTES
+                    handshakes.append((env.cycle, part_of[line]))
+
+    def moved(part, last_cycle):
+        return LINE_BYTES * sum(1 for cycle, p in handshakes if p == part and cycle <= last_cycle)
+
+    cocotb.start_soon(monitor())
+    done = []
+
+    async def poll():
+        seen = {}
+        reads = 0
+        while not done:
+            part = rng.choice(sorted(set(part_of.values())))
+            request, answer, value = await read_mem_bytes(env, part)
+            assert value <= moved(part, answer), f"partition {part}: {value} bytes, more than moved"
+            assert value >= moved(part, request - 4), f"partition {part}: {value} bytes, events lost"
+            assert value >= seen.get(part, 0), f"partition {part}: counter went back"
+            seen[part] = value
+            reads += 1
+            await cycles(env, rng.randint(0, 6))
+        dut._log.info("status reads under traffic: %d", reads)
+
+    poller = cocotb.start_soon(poll())
+    for n in range(500):
+        line = rng.choice(env.lines)
+        part = part_of[line]
+        choice = rng.random()
+        if choice < 0.45:
+            env.read(line, part=part)
+        elif choice < 0.7:
+            env.write(line, pattern(n), rng.getrandbits(LINE_BYTES), part=part)
+        elif choice < 0.9:
+            env.issue(Op("evict", line, part=part))
+        else:
+            env.issue(Op("wround", line, data=pattern(n + 500), strb=rng.getrandbits(LINE_BYTES), part=part))
+        if rng.random() < 0.7:
+            await cycles(env, rng.randint(0, 2))
+        if len(env.outstanding) > 200:
+            await env.drain()
+    await env.drain()
+    done.append(True)
+    await poller
+    env.check_memory()
+
+    # Every partition, including those without traffic, once the port is idle
+    for part in range(64):
+        _, answer, value = await read_mem_bytes(env, part)
+        assert value == moved(part, answer), f"partition {part}: {value} bytes, moved {moved(part, answer)}"
+    assert len(handshakes) > 100
 
 
 @cocotb.test()

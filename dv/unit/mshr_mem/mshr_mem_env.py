@@ -103,12 +103,15 @@ def pause_gen(rate, rng):
 class Op:
     """One tag-pipeline operation of the test."""
 
-    def __init__(self, kind, line, data=None, strb=0, no_alloc=False, part=0):
+    def __init__(self, kind, line, data=None, strb=0, no_alloc=False, part=0, reserve=False):
         self.kind = kind  # read, write, evict, wround
         self.line = line
         self.data = data
         self.strb = strb
         self.no_alloc = no_alloc
+        # A no-allocate write miss that fetches and reserves a write entry for
+        # its merged bytes, as a no-allocate atomic does in the tag pipe
+        self.reserve = reserve and no_alloc and kind == "write"
         self.part = part
         self.id = None
         self.age = None
@@ -404,7 +407,7 @@ class Env:
             op.decision = ("hit",)
             return
         wr_allocs = sum(1 for c in later if c[0] in ("wr", "alloc") and c[-1])
-        if op.kind in ("evict", "wround") or (op.kind == "write" and op.no_alloc):
+        if op.kind in ("evict", "wround") or (op.kind == "write" and op.no_alloc and not op.reserve):
             if t2["wb_free"] - wr_allocs <= 0 or t2["trk_free"] - wr_allocs <= 0:
                 self._replay(op, "write")
                 return

@@ -16,6 +16,7 @@ SCENARIOS = [
     "test_secondary_at_fill",
     "test_random_mix",
     "test_reuse_period",
+    "test_byte_counters",
 ]
 
 
