@@ -9,7 +9,7 @@ We prove with SymbiYosys the properties that simulation finds hardest to break: 
 Results
 =======
 
-Run times were measured with ``make formal`` on the 8-core build machine, shared with other jobs. The tasks of one ``.sby`` file run in parallel and the files run one after the other, which took 4.8 minutes in total (7.5 minutes when the machine was busier).
+Run times were measured with ``make formal`` on the 8-core build machine, shared with other jobs. The tasks of one ``.sby`` file run in parallel and the files run one after the other, which took 35 minutes in total on a machine loaded about five times over by other jobs (4.8 minutes when it was quiet, before the invalidation commit latency of the harness went from 1 to 4 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -24,32 +24,32 @@ Run times were measured with ``make formal`` on the 8-core build machine, shared
      - one MSHR per line
      - abc pdr
      - unbounded
-     - 26 s
+     - 36 s
    * - ``mshr`` order
      - no read passes a tracked write to its line, no write passes an older write or an outstanding read of its line
      - smtbmc (yices), 2-induction
      - unbounded
-     - 64 s
+     - 105 s
    * - ``mshr`` retire
-     - an MSHR retires within 150 cycles of its fill handshake
+     - an MSHR retires within 153 cycles of its fill handshake
      - smtbmc, 14-induction (base case on bitwuzla, step on yices)
      - unbounded
-     - 274 s
+     - 512 s
    * - ``mshr`` cover
      - the harness reaches the cases the proofs are about
      - smtbmc (yices)
      - cover, 24 cycles
-     - 42 s
+     - 61 s
    * - ``kn_rob`` prove
      - per-ID order, 2 slots, single-line bursts of 1 to 4 beats
      - abc pdr
      - unbounded
-     - 89 s
+     - 145 s
    * - ``kn_rob`` bmc
      - per-ID order, 4 slots, bursts of up to two line requests
      - abc bmc3
      - bounded, 10 cycles from reset
-     - 19 s
+     - 43 s
 
 MSHR and memory ordering
 ========================
@@ -60,7 +60,7 @@ The harness plays the following neighbours:
 
 * The tag pipeline looks a line up in T2, corrects the answer in T3 against the commits in T4 and T5, and commits in T4. A miss allocates an MSHR when one was free, a hit appends to the list unless the list looked full or merging, or took an append since T2, and an eviction allocates a memory write only when no MSHR holds the line. An op that would replay is dropped, because a replay comes back as a new lookup, which the harness can offer in any cycle anyway.
 * The fill merge takes a fill in the cycle its walk starts, as ``kn_fill_merge`` does, with at most four lists between walk start and bank write. Each offered list element is popped within ``POP_WAIT_MAX`` cycles, and the oldest closed list gets its bank write within ``BANK_WAIT_MAX`` cycles. Whether a merge fails is a free choice.
-* Ingress takes a fill-error invalidation within ``INVAL_ACCEPT_MAX`` cycles, and the invalidation commits in T4 one cycle later.
+* Ingress takes a fill-error invalidation within ``INVAL_ACCEPT_MAX`` cycles, and the invalidation commits in T4 ``INVAL_COMMIT_MAX`` cycles after that, as in the slice (the pick, then T1 to T4). A later invalidation can be taken while an earlier one is still on its way to T4.
 * The memory takes AR, AW and W whenever it likes, sends R only for a read it has outstanding (with OKAY or SLVERR) and B only for a write whose AW and W it has taken.
 
 .. list-table:: Environment bounds of the harness
@@ -83,8 +83,8 @@ The harness plays the following neighbours:
      - 2
      - cycles from invalidation offer to acceptance by ingress
    * - ``INVAL_COMMIT_MAX``
-     - 1
-     - cycles from acceptance to the T4 commit (fixed in the harness)
+     - 4
+     - cycles from acceptance to the T4 commit, the latency of the slice
 
 Properties
 ----------
@@ -113,10 +113,10 @@ Properties
      - bank writes of the closed lists ahead, in walk order
    * - ``POST_MAX``
      - 2 + ``INVAL_PICK_MAX`` + ``INVAL_ACCEPT_MAX`` + ``INVAL_COMMIT_MAX`` + 1 + ``RETIRE_WAIT_MAX``
-     - 24
+     - 27
      - after a failed fill, the wait for the invalidation register (``INVAL_PICK_MAX`` = (``INVAL_ACCEPT_MAX`` + 1) + 3 (``INVAL_ACCEPT_MAX`` + 2) = 15), its acceptance and commit, then the retirement pick (``RETIRE_WAIT_MAX`` = 3)
 
-so ``RETIRE_BOUND`` is 150 cycles at these sizes.
+so ``RETIRE_BOUND`` is 153 cycles at these sizes.
 
 Induction
 ---------
@@ -142,9 +142,9 @@ What the harness leaves out
 * Way, set and partition fields, the pending-ways lookup, error records and byte counters.
 * The failure of a merge is free and not tied to the response of its fill. Write responses are always OKAY.
 * Replays, the replay queue and ingress order. A replayed op is simply a later lookup.
-* The real pipeline latency from invalidation acceptance to its T4 commit (about five cycles) is one cycle in the harness.
+* Ingress takes an invalidation within 2 cycles in the harness. The slice does not bound that wait by construction, because ingress picks ready replays first and gives the data unit its empty pick slots, so ``kn_slice_chk`` checks a bound of 16 cycles in simulation instead (see below).
 
-The retirement bound depends on the invalidation bound. ``kn_mshr`` offers the lowest-numbered entry waiting in ``StInval`` first. When ingress needs three or more cycles per invalidation, three lower entries whose fills keep failing can be served in turn while a higher entry waits, and its retirement is not bounded. A bounded run with ``INVAL_ACCEPT_MAX`` = 3 shows it in 32 cycles from reset: entry 3 waits in ``StInval`` from cycle 12 on while entries 1, 0, 2, 1 and 0 are served, and the MSHR states at cycles 12 and 27 are the same, so the pattern can repeat. The proof is therefore run with ``INVAL_ACCEPT_MAX`` = 2. A round-robin pick of the waiting entries would remove this limit.
+The retirement bound depends on the invalidation bound. ``kn_mshr`` offers the entries waiting in ``StInval`` in round-robin order, so an entry waits for at most ``NUM`` - 1 other invalidations. With the pick of the lowest-numbered entry first, which an earlier version had, a bounded run with ``INVAL_ACCEPT_MAX`` = 3 showed an entry waiting forever while lower entries whose fills kept failing were served in turn. The proof is run with ``INVAL_ACCEPT_MAX`` = 2. Larger values have not been run, because the induction has to look back over the whole wait for the invalidation register.
 
 Read reorder buffer
 ===================
@@ -177,4 +177,21 @@ Each formal property is also written as concurrent SVA in a bound checker, so ev
    * - per-ID order of the reorder buffer
      - ``kn_rob_chk.a_id_order``
 
-``kn_mshr_chk`` computes ``RETIRE_BOUND`` with the same formula as the harness. Its defaults describe the slice rather than the harness (``POP_WAIT_MAX`` = 4, ``INVAL_ACCEPT_MAX`` = 16 and ``INVAL_COMMIT_MAX`` = 6, giving 241 cycles). With an invalidation acceptance of 16 cycles that bound is not proved, for the reason given above.
+``kn_mshr_chk`` computes ``RETIRE_BOUND`` with the same formula as the harness. Its defaults describe the slice rather than the harness (64 entries, ``POP_WAIT_MAX`` = 4, ``INVAL_ACCEPT_MAX`` = 16 and ``INVAL_COMMIT_MAX`` = 4, giving 1,379 cycles). With an invalidation acceptance of 16 cycles that bound is not proved.
+
+The two harness assumptions about the invalidation are kept by ingress and the tag pipeline, so ``kn_slice_chk``, bound to ``kn_slice``, states them at the latencies of the slice and every top-level simulation checks them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - assumption of the proof
+     - checker assertion
+   * - ingress takes an invalidation within ``INVAL_ACCEPT_MAX`` cycles (2 in the proof, 16 in ``kn_mshr_chk`` and ``kn_slice_chk``)
+     - ``kn_slice_chk.a_inval_accept``
+   * - the invalidation commits in T4 exactly 4 cycles after its pick, with its own MSHR index
+     - ``kn_slice_chk.a_inval_commit``
+   * - no invalidation commits without a pick 4 cycles before
+     - ``kn_slice_chk.a_inval_commit_picked``
+
+The commit latency of the proof is the latency of the slice. The acceptance bound is not. Ingress serves ready replays and the data unit's requests for empty slots before an invalidation, so with eight ready replays queued an invalidation already waits 8 cycles, and we have not derived a bound for the slice at all. ``a_inval_accept`` reports any simulation in which the wait passes 16 cycles.

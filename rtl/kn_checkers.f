@@ -21,3 +21,5 @@ rtl/checkers/kn_maint_chk.sv
 rtl/checkers/kn_maint_binds.sv
 rtl/checkers/kn_csr_chk.sv
 rtl/checkers/kn_csr_binds.sv
+rtl/checkers/kn_slice_chk.sv
+rtl/checkers/kn_slice_binds.sv

@@ -20,8 +20,8 @@ module kn_mshr_formal
     // Cycles from the fill handshake: the walk (the tail is held while two
     // ops may still append), the closed lists ahead in bank order, then the
     // invalidation after a failed fill and the retirement pick. The
-    // invalidation commits in the cycle after ingress takes it.
-    localparam int unsigned INVAL_COMMIT_MAX = 1,
+    // invalidation commits in T4, four cycles after ingress picks it.
+    parameter int unsigned INVAL_COMMIT_MAX = 4,
     parameter int unsigned WALK_MAX = 2 + KN_SEC_MAX * (POP_WAIT_MAX + 1),
     parameter int unsigned CLOSED_MAX = FILL_SLOTS * (BANK_WAIT_MAX + 1),
     parameter int unsigned RETIRE_WAIT_MAX = NUM - 1,
@@ -386,10 +386,10 @@ module kn_mshr_formal
     end
   end
 
-  assign wb_valid = wb_send_i && wb_wants_q[wb_pick_i];
+  assign wb_valid  = wb_send_i && wb_wants_q[wb_pick_i];
   assign wb.wb_idx = KN_WB_W'(wb_pick_i);
-  assign wb.data = '0;
-  assign wb.strb = wb_full_i ? '1 : 64'h1;
+  assign wb.data   = '0;
+  assign wb.strb   = wb_full_i ? '1 : 64'h1;
 
   // Fill merge: the fill is taken when its walk starts, at most four lists
   // between walk start and bank write, each element popped within POP_WAIT_MAX
@@ -425,28 +425,35 @@ module kn_mshr_formal
     end
   end
 
-  // Ingress takes the invalidation within INVAL_ACCEPT_MAX cycles, and it commits
-  // in T4 a cycle later
+  // Ingress takes the invalidation within INVAL_ACCEPT_MAX cycles, and it
+  // commits in T4 INVAL_COMMIT_MAX cycles later. A later invalidation can be
+  // taken while an earlier one is still on its way to T4.
+  localparam int unsigned CommitLast = INVAL_COMMIT_MAX - 1;
+
   logic [7:0] inval_age_q;
-  logic inval_commit_q;
-  logic [KN_MSHR_W-1:0] inval_commit_idx_q;
+  logic [INVAL_COMMIT_MAX-1:0] inval_commit_q;
+  logic [INVAL_COMMIT_MAX-1:0][KN_MSHR_W-1:0] inval_commit_idx_q;
 
   assign inval_ready = inval_ready_i || inval_age_q >= 8'(INVAL_ACCEPT_MAX);
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       inval_age_q <= '0;
-      inval_commit_q <= 1'b0;
+      inval_commit_q <= '0;
       inval_commit_idx_q <= '0;
     end else begin
       inval_age_q <= (inval_valid && !inval_ready) ? inval_age_q + 8'd1 : 8'd0;
-      inval_commit_q <= inval_valid && inval_ready;
-      inval_commit_idx_q <= inval_op.mshr;
+      inval_commit_q[0] <= inval_valid && inval_ready;
+      inval_commit_idx_q[0] <= inval_op.mshr;
+      for (int k = 1; k < INVAL_COMMIT_MAX; k++) begin
+        inval_commit_q[k] <= inval_commit_q[k-1];
+        inval_commit_idx_q[k] <= inval_commit_idx_q[k-1];
+      end
     end
   end
 
-  assign inval_done = inval_commit_q;
-  assign inval_done_idx = inval_commit_idx_q;
+  assign inval_done = inval_commit_q[CommitLast];
+  assign inval_done_idx = inval_commit_idx_q[CommitLast];
 
   // Memory: outstanding reads, tracked writes and their handshakes
   logic [NUM-1:0] rd_out_q;
@@ -459,10 +466,10 @@ module kn_mshr_formal
 
   assign ar_fire = arvalid && ar_ready_i;
   assign aw_fire = awvalid && aw_ready_i;
-  assign w_fire = wvalid && w_ready_i;
-  assign r_fire = r_valid_i && rready;
-  assign b_fire = b_valid_i && bready;
-  assign w_trk = u_mem.u_wr.w_head.trk;
+  assign w_fire  = wvalid && w_ready_i;
+  assign r_fire  = r_valid_i && rready;
+  assign b_fire  = b_valid_i && bready;
+  assign w_trk   = u_mem.u_wr.w_head.trk;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -474,7 +481,7 @@ module kn_mshr_formal
     end else begin
       if (r_fire) rd_out_q[r_id_i[EntryW-1:0]] <= 1'b0;
       if (ar_fire) begin
-        rd_out_q[arid[EntryW-1:0]] <= 1'b1;
+        rd_out_q[arid[EntryW-1:0]]  <= 1'b1;
         rd_line_q[arid[EntryW-1:0]] <= araddr[KN_OFFS_W+:LineW];
       end
       if (b_fire) begin
@@ -533,7 +540,7 @@ module kn_mshr_formal
       end
       if (alloc) begin
         ghost_valid_q[alloc_idx[EntryW-1:0]] <= 1'b1;
-        ghost_line_q[alloc_idx[EntryW-1:0]] <= t4_q.line;
+        ghost_line_q[alloc_idx[EntryW-1:0]]  <= t4_q.line;
       end
     end
   end
@@ -647,7 +654,7 @@ module kn_mshr_formal
 
   always_comb begin
     for (int i = 0; i < NUM; i++) begin
-      st[i] = 4'(u_mshr.state_q[i]);
+      st[i]  = 4'(u_mshr.state_q[i]);
       rec[i] = u_mshr.record_q[i];
     end
     mv = u_mshr.valid_q;
@@ -661,8 +668,8 @@ module kn_mshr_formal
     ar_rd = u_mem.u_ar_fifo.read_index_q;
     aw_rd = u_mem.u_wr.u_aw_fifo.read_index_q;
     for (int k = 0; k < 2; k++) begin
-      ar_slot[k] = u_mem.u_ar_fifo.storage_q[ar_rd ^ 1'(k)];
-      aw_slot[k] = u_mem.u_wr.u_aw_fifo.storage_q[aw_rd ^ 1'(k)];
+      ar_slot[k] = u_mem.u_ar_fifo.storage_q[ar_rd^1'(k)];
+      aw_slot[k] = u_mem.u_wr.u_aw_fifo.storage_q[aw_rd^1'(k)];
     end
     w_count = u_mem.u_wr.u_w_fifo.count_q;
     w_rd = u_mem.u_wr.u_w_fifo.read_index_q;
@@ -689,7 +696,9 @@ module kn_mshr_formal
     end
     in_inval = '0;
     if (u_mshr.inval_valid_q) in_inval[u_mshr.inval_idx_q] = 1'b1;
-    if (inval_commit_q) in_inval[inval_commit_idx_q[EntryW-1:0]] = 1'b1;
+    for (int k = 0; k < INVAL_COMMIT_MAX; k++) begin
+      if (inval_commit_q[k]) in_inval[inval_commit_idx_q[k][EntryW-1:0]] = 1'b1;
+    end
     in_ar = '0;
     in_aw = '0;
     for (int k = 0; k < 2; k++) begin
@@ -778,8 +787,10 @@ module kn_mshr_formal
           assert (32'(post_q[i]) + (INVAL_ACCEPT_MAX - 32'(inval_age_q)) + INVAL_COMMIT_MAX + 1
               + RETIRE_WAIT_MAX <= POST_MAX);
         end
-        if (inval_commit_q && inval_commit_idx_q[EntryW-1:0] == entry_t'(i)) begin
-          assert (32'(post_q[i]) + RETIRE_WAIT_MAX + 1 <= POST_MAX);
+        for (int k = 0; k < INVAL_COMMIT_MAX; k++) begin
+          if (inval_commit_q[k] && inval_commit_idx_q[k][EntryW-1:0] == entry_t'(i)) begin
+            assert (32'(post_q[i]) + (CommitLast - k) + RETIRE_WAIT_MAX + 1 <= POST_MAX);
+          end
         end
         if (st[i] == StRetire) assert (32'(post_q[i]) + 1 <= POST_MAX);
         if (filled_q[i]) assert (32'(age_q[i]) + left[i] <= RETIRE_BOUND);
@@ -824,10 +835,16 @@ module kn_mshr_formal
         assert (u_mshr.merge_pos_q < u_mshr.count_q[u_mshr.merge_idx_q]);
       end
       if (u_mshr.inval_valid_q) assert (st[u_mshr.inval_idx_q] == StInvalWait);
-      if (inval_commit_q) begin
-        assert (32'(inval_commit_idx_q) < NUM);
-        assert (st[inval_commit_idx_q[EntryW-1:0]] == StInvalWait);
-        assert (!(u_mshr.inval_valid_q && u_mshr.inval_idx_q == inval_commit_idx_q[EntryW-1:0]));
+      for (int k = 0; k < INVAL_COMMIT_MAX; k++) begin
+        if (inval_commit_q[k]) begin
+          assert (32'(inval_commit_idx_q[k]) < NUM);
+          assert (st[inval_commit_idx_q[k][EntryW-1:0]] == StInvalWait);
+          assert (!(u_mshr.inval_valid_q &&
+              u_mshr.inval_idx_q == inval_commit_idx_q[k][EntryW-1:0]));
+          for (int j = k + 1; j < INVAL_COMMIT_MAX; j++) begin
+            if (inval_commit_q[j]) assert (inval_commit_idx_q[j] != inval_commit_idx_q[k]);
+          end
+        end
       end
       for (int i = 0; i < NUM; i++) begin
         if (st[i] == StMerge) begin
@@ -923,8 +940,7 @@ module kn_mshr_formal
         assert (rec[u_mem.u_wr.fwd_fill_o.mshr[EntryW-1:0]].fwd);
       end
       if (u_mshr.req_valid_q && u_mshr.req_q.fwd) begin
-        assert (!(u_mem.u_wr.fwd_inflight_q &&
-            u_mem.u_wr.fwd_inflight_mshr_q == u_mshr.req_q.idx));
+        assert (!(u_mem.u_wr.fwd_inflight_q && u_mem.u_wr.fwd_inflight_mshr_q == u_mshr.req_q.idx));
         assert (!(u_mem.u_wr.fwd_valid_q && u_mem.u_wr.fwd_fill_o.mshr == u_mshr.req_q.idx));
       end
       for (int m = 0; m < NUM; m++) begin

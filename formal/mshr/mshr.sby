@@ -2,7 +2,7 @@
 # line: one MSHR per line, unbounded (abc pdr).
 # order: no read passes a tracked write to its line and no write passes an
 # older write or an outstanding read of its line, unbounded (2-induction).
-# retire: retirement within RETIRE_BOUND (150) cycles of the fill handshake,
+# retire: retirement within RETIRE_BOUND (153) cycles of the fill handshake,
 # unbounded (14-induction; the base case runs on bitwuzla, which is faster
 # there, and the induction step on yices).
 # cover: the environment reaches a parked read, a forward, a chained write,
