@@ -123,6 +123,8 @@ A miss that allocates chooses its victim in T3 and writes the new tag in T4, alr
 
 ``kn_mshr`` has 64 entries with a line CAM, and the entry index is the memory ARID. A secondary is appended in T4 against the entry state of that same cycle, and the fill merge accepts an append from that cycle before it closes the list, so no secondary can be added after the walk. When the fill arrives, the merge in ``kn_data`` walks the secondaries in order, one per cycle. A write merges its bytes from the WDB, a read is answered with the line as merged so far, and an atomic runs the ALU. The merged line is written to the bank with fresh ECC, and the entry retires only after that write, so a younger hit can never read the bank before the fill. ``kn_mshr`` keeps up to 4 closed lists waiting for the merge. ``kn_data`` may start the next merge in the cycle that pops the last element of the previous list, and merge results retire entries in the order in which their lists closed. This overlap is what lets fills reach 0.70 lines per cycle.
 
+The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), written by the allocation or the append of T4 and read by the walk, one element per cycle. An element appended in the cycle in which the walk wants it bypasses the RAM. The entry records (line, way, partition and the write-back and tracking indices) stay in flops, because every entry compares its line and set with the T2 lookup in every cycle. For the pending ways of the looked-up set we return only what the tag pipeline needs to repair a way (tag, partition and stash bit) and leave the other record fields zero. Fill-error invalidations are offered to ingress by the waiting entries in turn, so that no entry waits behind more than 63 others.
+
 A write waiting in an MSHR keeps its WDB line until the merge, so at most 32 of the 64 misses can be fetch-merge writes. Reads and full-line writes do not have this limit. A full-line write or stash that allocates takes no MSHR and reads no memory. A no-allocate write or stash miss is written around and takes no MSHR either. A no-allocate read miss takes a no-allocate MSHR, answers its readers and retires without installing the line. A no-allocate atomic miss takes a no-allocate MSHR with a memory write entry reserved in T4, and the merge sends the line to that entry. The line is sent even when nothing merged or the fill failed, then with all strobes clear, and ``kn_mem`` sends that write to memory as it is so that both entries are released.
 
 Writes are acknowledged at one of three points. A write that allocates with a fetch, or that joins an MSHR, is acknowledged by the fill merge with the fill's response, like an atomic. A partial write hit is acknowledged after its read-modify-write has checked the ECC, with the response that check gives, from the acknowledgement entry reserved in T4. Full-line write hits and write-arounds are acknowledged in T4. Acknowledging a fetching write in T4 would let the tracker entry be reused before a failing fill sent a second acknowledgement, and acknowledging a partial hit in T4 would report OKAY for a write that finds an uncorrectable granule.
@@ -144,7 +146,11 @@ Memory ordering
 1. At most one memory transaction per line is outstanding. A write waits for an older write to the same line, and a read waits while a write to its line is tracked.
 2. A miss whose line has write-back entries takes its fill from the youngest of them when that entry holds the whole line with every strobe set and its W has not been accepted yet, and then reads no memory. Otherwise it waits until every write to the line has its B and then reads memory. An entry matched for forwarding is pinned from the T2 match until the copy is done. Its W may be sent meanwhile, but the entry is not freed or reused before the copy.
 
-A memory read error goes back to the requesters as described above. Read errors are logged as ``KN_ERR_MEM_RD`` and write errors as ``KN_ERR_MEM_WR``, both with the line address. The partition's byte counter is advanced at each AR and AW handshake.
+A memory read error goes back to the requesters as described above. Read errors are logged as ``KN_ERR_MEM_RD`` and write errors as ``KN_ERR_MEM_WR``, both with the line address.
+
+The line address of a tracked write is held once, in the tracking table, which stays in flops because the T2 lookup, the read check and the chain search all compare it every cycle. The line data and strobes sit in the write-back RAM.
+
+The memory byte counters of the 64 partitions count lines in two 64 x 42-bit RAMs, one for AR and one for AW handshakes, so two events in one cycle never compete for a port. Each handshake is registered, reads its partition's row in the next cycle and writes the row plus one in the cycle after. When the previous event wrote the same row in the cycle of the read, its sum is taken instead of the RAM data. A row that was never written since reset reads as zero, so the RAMs need no clearing. A status read of MEM_BYTES uses both read ports in a cycle in which no event reads, takes the sum written in that cycle where it hits the same row, and returns the two counts added, as bytes, in the cycle after. While a status read waits for its cycle, ``kn_mem`` raises no new ARVALID or AWVALID (one already raised stays), so traffic delays the read by at most a few cycles.
 
 Data array and ECC
 ==================

@@ -175,11 +175,11 @@ macros.
      - 342
      - ``make synth UNIT=kn_tagpipe SIZE=layout``
    * - ``kn_mshr``
-     - 125,392 (4)
-     - 15,570
-     - 235
-     - 1,154
-     - ``make synth UNIT=kn_mshr SIZE=layout SYNTH_MEMORY_MAX_BITS=4736``
+     - 101,894 (4)
+     - 12,921
+     - 159
+     - 1,152
+     - ``make synth UNIT=kn_mshr SIZE=layout``
    * - ``kn_mem``
      - 86,389 (9)
      - 13,350
@@ -199,11 +199,10 @@ macros.
      - 567
      - ``make synth UNIT=kn_dist SIZE=layout``
 
-``kn_mshr`` only synthesizes with the flow's memory limit raised, because its
-64-entry record table (64 x 74 bits) is an unpacked array that Yosys infers as
-a 4,736-bit memory before mapping it to flops. The table is a CAM and belongs
-in flops, so the figure above is what the RTL intends. Declaring the array
-packed removes the need for the override.
+The record table of ``kn_mshr`` is a packed array, so the unit synthesizes
+with the flow's stock memory limit. Its run took 81 minutes with a peak of
+1.0 GB on a machine loaded about five times over. The ``kn_mem`` figure above
+predates the byte counters in RAMs and was not measured again.
 
 .. list-table:: Layout at the layout size
    :header-rows: 1
@@ -322,23 +321,23 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``tagpipe_data_ack_reserve_t4_o`` flop
      - the same path into the acknowledgement reservation
    * - ``kn_mshr``
-     - 235
+     - 159
      - 14
-     - ``tagpipe_mshr_line_t2_i[16]``
-     - ``mshr_tagpipe_idx_t2_o[4]``
-     - 64-entry line CAM and index encoder, combinational to T2
-   * - ``kn_mshr``
-     - 236
-     - 15
-     - ``tagpipe_mshr_line_t2_i[3]``
-     - ``mshr_tagpipe_pending_info_t2_o``
-     - set compare and the per-way OR of matching records
-   * - ``kn_mshr``
-     - 243
-     - 13
-     - ``tagpipe_mshr_line_t2_i[16]``
+     - ``tagpipe_mshr_line_t2_i[22]``
      - ``mshr_tagpipe_sec_count_t2_o[3]``
-     - line CAM into the secondary count
+     - 64-entry line CAM into the secondary count, combinational to T2
+   * - ``kn_mshr``
+     - 182
+     - 14
+     - ``tagpipe_mshr_line_t2_i[22]``
+     - ``mshr_tagpipe_idx_t2_o[4]``
+     - the same CAM into the index encoder
+   * - ``kn_mshr``
+     - 195
+     - 15
+     - ``tagpipe_mshr_line_t2_i[5]``
+     - ``mshr_tagpipe_pending_info_t2_o[115]``
+     - set compare and the per-way OR of the repair fields of matching entries
    * - ``kn_mem``
      - 212
      - 15
@@ -428,11 +427,11 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 152,932
      - per-partition hit, miss and occupancy counters (8,192 flops), the partition table in flops (3,072), the exclusive monitor lines (2,688) and the T2 to T6 operation registers
    * - ``kn_mshr``
-     - 125,392
-     - the 64-entry record table and the per-way OR of matching records for the pending-way lookup
+     - 101,894
+     - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits) with 18,134 buffers on the record bits, the 64 records (most of the 4,784 flops), and the multiplexers that read a record by index for the merge, the memory request, the invalidation, the retirement and the error record
    * - ``kn_mem``
      - 86,389
-     - two copies of the 64 tracked write lines (``u_stat.lines_q`` and ``u_wr.trk_line_q``, 2,688 flops each) and the W FIFO (1,761 flops)
+     - the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the per-partition byte counters (``u_stat.lines_q``, 2,688 flops, now two 64 x 42-bit RAMs that the ASAP7 wrapper keeps in flops because each is under 4,096 bits) and the W FIFO (1,761 flops)
    * - ``kn_ingress``
      - 47,611
      - the per-port two-line data FIFOs (2,304 flops) and the 64 token buckets in flops (2,560)

@@ -57,15 +57,14 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
 - Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface*.
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
-- Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
-- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
+- Mutants: rows 14, 19 and 23 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9. For row 23 (`trk_wsent_q`, read only together with `trk_valid_q`) the eqy recipe of scripts/mutants.py gave no result: its SAT induction over the whole `kn_mem_wr` did not finish in 15 minutes at the full size, nor in 10 minutes at 4 tracking and 2 write-back entries, where the step has 2.3 million variables. The recipe also reads only rtl/mshr_mem.f for this unit, without rtl/common.f, so it cannot elaborate `kn_mem_wr` as it stands.
+- The MSHR retirement proof assumes that ingress takes a fill-error invalidation within 2 cycles. The slice does not guarantee that (ingress serves ready replays and the data unit's empty-slot requests first, so eight ready replays alone make it wait 8 cycles), and no bound has been derived for it. kn_slice_chk checks 16 cycles, the value that kn_mshr_chk's retirement bound uses, in every top-level simulation. The commit 4 cycles after the pick is the slice's own latency, in the proof and in kn_slice_chk. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
 - Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
 - The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
 - The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
-- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
+- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops and wide lookups (per-partition counters and the partition table in kn_tagpipe, the per-way lookup of the pending ways in kn_mshr, which is 101,894 cells after its record table became a packed array, the tracked write lines with their three compares and the byte counters in kn_mem, the response buffers and atomic results in kn_dist). kn_mem has not been synthesized since its byte counters moved into RAMs, which the ASAP7 wrapper keeps in flops at 64 x 42 bits each.
 - The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
-- kn_mshr synthesizes only with `SYNTH_MEMORY_MAX_BITS=4736`, because its 64-entry record table is an unpacked array that Yosys takes for a memory.
 
 ## Layout
 
