@@ -181,10 +181,10 @@ macros.
      - 1,152
      - ``make synth UNIT=kn_mshr SIZE=layout``
    * - ``kn_mem``
-     - 86,389 (9)
-     - 13,350
-     - 212
-     - 1,064
+     - 89,135 (9)
+     - 14,202
+     - 198
+     - 907
      - ``make synth UNIT=kn_mem SIZE=layout``
    * - ``kn_data``
      - 185,751 (192)
@@ -201,8 +201,11 @@ macros.
 
 The record table of ``kn_mshr`` is a packed array, so the unit synthesizes
 with the flow's stock memory limit. Its run took 81 minutes with a peak of
-1.0 GB on a machine loaded about five times over. The ``kn_mem`` figure above
-predates the byte counters in RAMs and was not measured again.
+1.0 GB on a machine loaded about five times over, and the ``kn_mem`` run
+took 16 minutes with a peak of 0.8 GB. ``kn_mem`` grew from 86,389 cells when
+its byte counters moved from one 64 x 42-bit flop table into two RAMs, one
+per channel: each RAM is under the 4,096 bits that the ASAP7 wrapper maps to
+macros, so both are flops, twice the bits of the old table.
 
 .. list-table:: Layout at the layout size
    :header-rows: 1
@@ -339,23 +342,23 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``mshr_tagpipe_pending_info_t2_o[115]``
      - set compare and the per-way OR of the repair fields of matching entries
    * - ``kn_mem``
-     - 212
+     - 198
      - 15
-     - ``mshr_mem_req_i[55]``
-     - ``mem_mshr_req_ready_o``
-     - read line against the write-tracking table (one transaction per line), valid to ready
+     - ``tagpipe_mem_line_t2_i[13]``
+     - ``mem_tagpipe_wb_fwd_idx_t2_o[0]``
+     - write-tracking compare for read-after-evict forwarding into the youngest-entry index
    * - ``kn_mem``
-     - 215
-     - 13
-     - ``tagpipe_mem_line_t2_i[29]``
-     - ``mem_tagpipe_wb_fwd_t2_o``
-     - write-back buffer compare for read-after-evict forwarding
-   * - ``kn_mem``
-     - 239
+     - 210
      - 14
-     - ``tagpipe_mem_line_t2_i[29]``
-     - ``mem_tagpipe_wb_fwd_idx_t2_o``
-     - the same compare into the youngest-entry index
+     - ``tagpipe_mem_line_t2_i[13]``
+     - ``mem_tagpipe_wb_fwd_t2_o``
+     - the same compare into the forward flag
+   * - ``kn_mem``
+     - 220
+     - 13
+     - ``tagpipe_mem_line_t2_i[13]``
+     - ``mem_tagpipe_trk_hit_t2_o``
+     - the same compare into the tracked-line hit
    * - ``kn_dist``
      - 564
      - 25
@@ -430,8 +433,8 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 101,894
      - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits) with 18,134 buffers on the record bits, the 64 records (most of the 4,784 flops), and the multiplexers that read a record by index for the merge, the memory request, the invalidation, the retirement and the error record
    * - ``kn_mem``
-     - 86,389
-     - the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the per-partition byte counters (``u_stat.lines_q``, 2,688 flops, now two 64 x 42-bit RAMs that the ASAP7 wrapper keeps in flops because each is under 4,096 bits) and the W FIFO (1,761 flops)
+     - 89,135
+     - the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the per-partition byte counters (two 64 x 42-bit RAMs, 5,376 flops, because the ASAP7 wrapper keeps arrays under 4,096 bits in flops) and the W FIFO (1,761 flops)
    * - ``kn_ingress``
      - 47,611
      - the per-port two-line data FIFOs (2,304 flops) and the 64 token buckets in flops (2,560)

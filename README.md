@@ -63,7 +63,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
 - The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
-- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops and wide lookups (per-partition counters and the partition table in kn_tagpipe, the per-way lookup of the pending ways in kn_mshr, which is 101,894 cells after its record table became a packed array, the tracked write lines with their three compares and the byte counters in kn_mem, the response buffers and atomic results in kn_dist). kn_mem has not been synthesized since its byte counters moved into RAMs, which the ASAP7 wrapper keeps in flops at 64 x 42 bits each.
+- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops and wide lookups (per-partition counters and the partition table in kn_tagpipe, the per-way lookup of the pending ways in kn_mshr, which is 101,894 cells after its record table became a packed array, the tracked write lines with their three compares and the byte counters in kn_mem, the response buffers and atomic results in kn_dist). kn_mem grew from 86,389 to 89,135 cells when its byte counters moved into two RAMs, one per channel, because the ASAP7 wrapper keeps arrays under 4,096 bits in flops, so the two 64 x 42-bit RAMs hold twice the flops of the old table.
 - The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
 
 ## Layout
