@@ -9,7 +9,7 @@ We prove with SymbiYosys the properties that simulation finds hardest to break: 
 Results
 =======
 
-Run times were measured with ``make formal`` on the 8-core build machine, shared with other jobs. The tasks of one ``.sby`` file run in parallel and the files run one after the other, which took 35 minutes in total on a machine loaded about five times over by other jobs (4.8 minutes when it was quiet, before the invalidation commit latency of the harness went from 1 to 4 cycles).
+Run times were measured with ``make formal`` on the 8-core build machine, shared with other jobs. The tasks of one ``.sby`` file run in parallel and the files run one after the other, which took 7.6 minutes in total on a machine loaded about five times over by other jobs (4.8 minutes when it was quiet, before the invalidation commit latency of the harness went from 1 to 4 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -24,27 +24,27 @@ Run times were measured with ``make formal`` on the 8-core build machine, shared
      - one MSHR per line
      - abc pdr
      - unbounded
-     - 36 s
+     - 59 s
    * - ``mshr`` order
      - no read passes a tracked write to its line, no write passes an older write or an outstanding read of its line
      - smtbmc (yices), 2-induction
      - unbounded
-     - 105 s
+     - 99 s
    * - ``mshr`` retire
      - an MSHR retires within 153 cycles of its fill handshake
      - smtbmc, 14-induction (base case on bitwuzla, step on yices)
      - unbounded
-     - 512 s
+     - 475 s
    * - ``mshr`` cover
      - the harness reaches the cases the proofs are about
      - smtbmc (yices)
      - cover, 24 cycles
-     - 61 s
+     - 54 s
    * - ``kn_rob`` prove
      - per-ID order, 2 slots, single-line bursts of 1 to 4 beats
      - abc pdr
      - unbounded
-     - 145 s
+     - 133 s
    * - ``kn_rob`` bmc
      - per-ID order, 4 slots, bursts of up to two line requests
      - abc bmc3
