@@ -222,16 +222,16 @@ macros.
      - 371
      - ``make synth UNIT=kn_tagpipe SIZE=layout``
    * - ``kn_mshr``
-     - 125,392 (4)
-     - 15,570
-     - 235
-     - 1,154
-     - ``make synth UNIT=kn_mshr SIZE=layout SYNTH_MEMORY_MAX_BITS=4736``
+     - 101,894 (4)
+     - 12,921
+     - 159
+     - 1,152
+     - ``make synth UNIT=kn_mshr SIZE=layout``
    * - ``kn_mem``
-     - 86,389 (9)
-     - 13,350
-     - 212
-     - 1,064
+     - 89,135 (9)
+     - 14,202
+     - 198
+     - 907
      - ``make synth UNIT=kn_mem SIZE=layout``
    * - ``kn_data``
      - 185,751 (192)
@@ -281,11 +281,13 @@ ready and still has 339 ps of slack after the 705 ps budget at each port. Both r
 peak of 380 MB. The other units and ``kn_top`` have not been synthesized at
 the full size.
 
-``kn_mshr`` only synthesizes with the flow's memory limit raised, because its
-64-entry record table (64 x 74 bits) is an unpacked array that Yosys infers as
-a 4,736-bit memory before mapping it to flops. The table is a CAM and belongs
-in flops, so the figure above is what the RTL intends. Declaring the array
-packed removes the need for the override.
+The record table of ``kn_mshr`` is a packed array, so the unit synthesizes
+with the flow's stock memory limit. Its run took 81 minutes with a peak of
+1.0 GB on a machine loaded about five times over, and the ``kn_mem`` run
+took 16 minutes with a peak of 0.8 GB. ``kn_mem`` grew from 86,389 cells when
+its byte counters moved from one 64 x 42-bit flop table into two RAMs, one
+per channel: each RAM is under the 4,096 bits that the ASAP7 wrapper maps to
+macros, so both are flops, twice the bits of the old table.
 
 .. list-table:: Layout at the layout size
    :header-rows: 1
@@ -406,41 +408,41 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``u_atomic.rank_q``
      - deferred monitor update through the monitor pick and the rank update (worst flop-to-flop path)
    * - ``kn_mshr``
-     - 235
+     - 159
      - 14
-     - ``tagpipe_mshr_line_t2_i[16]``
-     - ``mshr_tagpipe_idx_t2_o[4]``
-     - 64-entry line CAM and index encoder, combinational to T2
-   * - ``kn_mshr``
-     - 236
-     - 15
-     - ``tagpipe_mshr_line_t2_i[3]``
-     - ``mshr_tagpipe_pending_info_t2_o``
-     - set compare and the per-way OR of matching records
-   * - ``kn_mshr``
-     - 243
-     - 13
-     - ``tagpipe_mshr_line_t2_i[16]``
+     - ``tagpipe_mshr_line_t2_i[22]``
      - ``mshr_tagpipe_sec_count_t2_o[3]``
-     - line CAM into the secondary count
-   * - ``kn_mem``
-     - 212
-     - 15
-     - ``mshr_mem_req_i[55]``
-     - ``mem_mshr_req_ready_o``
-     - read line against the write-tracking table (one transaction per line), valid to ready
-   * - ``kn_mem``
-     - 215
-     - 13
-     - ``tagpipe_mem_line_t2_i[29]``
-     - ``mem_tagpipe_wb_fwd_t2_o``
-     - write-back buffer compare for read-after-evict forwarding
-   * - ``kn_mem``
-     - 239
+     - 64-entry line CAM into the secondary count, combinational to T2
+   * - ``kn_mshr``
+     - 182
      - 14
-     - ``tagpipe_mem_line_t2_i[29]``
-     - ``mem_tagpipe_wb_fwd_idx_t2_o``
-     - the same compare into the youngest-entry index
+     - ``tagpipe_mshr_line_t2_i[22]``
+     - ``mshr_tagpipe_idx_t2_o[4]``
+     - the same CAM into the index encoder
+   * - ``kn_mshr``
+     - 195
+     - 15
+     - ``tagpipe_mshr_line_t2_i[5]``
+     - ``mshr_tagpipe_pending_info_t2_o[115]``
+     - set compare and the per-way OR of the repair fields of matching entries
+   * - ``kn_mem``
+     - 198
+     - 15
+     - ``tagpipe_mem_line_t2_i[13]``
+     - ``mem_tagpipe_wb_fwd_idx_t2_o[0]``
+     - write-tracking compare for read-after-evict forwarding into the youngest-entry index
+   * - ``kn_mem``
+     - 210
+     - 14
+     - ``tagpipe_mem_line_t2_i[13]``
+     - ``mem_tagpipe_wb_fwd_t2_o``
+     - the same compare into the forward flag
+   * - ``kn_mem``
+     - 220
+     - 13
+     - ``tagpipe_mem_line_t2_i[13]``
+     - ``mem_tagpipe_trk_hit_t2_o``
+     - the same compare into the tracked-line hit
    * - ``kn_dist_port``
      - 288
      - 43
@@ -513,11 +515,11 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 161,684
      - 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero but kept, because the forwarding loop hides that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, a 64-entry ``kn_ram_1r1w`` below the macro size)
    * - ``kn_mshr``
-     - 125,392
-     - the 64-entry record table and the per-way OR of matching records for the pending-way lookup
+     - 101,894
+     - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits) with 18,134 buffers on the record bits, the 64 records (most of the 4,784 flops), and the multiplexers that read a record by index for the merge, the memory request, the invalidation, the retirement and the error record
    * - ``kn_mem``
-     - 86,389
-     - two copies of the 64 tracked write lines (``u_stat.lines_q`` and ``u_wr.trk_line_q``, 2,688 flops each) and the W FIFO (1,761 flops)
+     - 89,135
+     - the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the per-partition byte counters (two 64 x 42-bit RAMs, 5,376 flops, because the ASAP7 wrapper keeps arrays under 4,096 bits in flops) and the W FIFO (1,761 flops)
    * - ``kn_ingress``
      - 39,715
      - the per-port two-line data FIFOs (2,304 flops), the regulator's rate and burst RAM (1,536 bits, below the macro size, so flops) and the 64 bucket balances (1,024 flops). The buckets share one refill adder and one decrement.
