@@ -8,6 +8,7 @@ module kn_data_chk
     localparam int unsigned RowW = SET_W - KN_BANK_W,
     localparam int unsigned QueueCountW = $clog2(KN_BANK_QUEUE_DEPTH + 1),
     localparam int unsigned RspCountW = $clog2(KN_RSP_FIFO_DEPTH) + 1,
+    localparam int unsigned FifoCountW = $clog2(KN_RSP_FIFO_DEPTH + 1),
     localparam int unsigned SlotW = $clog2(KN_FILL_QUEUE_DEPTH)
 ) (
     input logic clk_i,
@@ -21,6 +22,9 @@ module kn_data_chk
     input logic [KN_BANKS-1:0][       RowW-1:0] bank_row_i,
     input logic [KN_BANKS-1:0][   KN_WAY_W-1:0] bank_way_i,
 
+    input logic                    acc_lock_i,
+    input logic [KN_SET_W_MAX-1:0] acc_set_i,
+    input logic [    KN_WAY_W-1:0] acc_way_i,
     input logic                    rd_lock_i,
     input logic [KN_SET_W_MAX-1:0] rd_set_i,
     input logic [    KN_WAY_W-1:0] rd_way_i,
@@ -31,15 +35,17 @@ module kn_data_chk
     input logic                    wr_valid_i,
     input logic [   KN_BANK_W-1:0] wr_bank_i,
 
-    input logic                 rsp_reserve_i,
-    input logic                 ack_reserve_i,
-    input logic                 ack_t4_i,
-    input logic                 merge_rsp_take_i,
-    input logic                 merge_ack_take_i,
-    input logic [RspCountW-1:0] rsp_free_i,
-    input logic [RspCountW-1:0] ack_free_i,
-    input logic [RspCountW-1:0] rsp_count_i,
-    input logic [RspCountW-1:0] ack_count_i,
+    input logic                  rsp_reserve_i,
+    input logic                  ack_reserve_i,
+    input logic                  ack_t4_i,
+    input logic                  merge_rsp_take_i,
+    input logic                  merge_ack_take_i,
+    input logic [ RspCountW-1:0] rsp_free_i,
+    input logic [ RspCountW-1:0] ack_free_i,
+    input logic [ RspCountW-1:0] rsp_shown_i,
+    input logic [ RspCountW-1:0] ack_shown_i,
+    input logic [FifoCountW-1:0] rsp_count_i,
+    input logic [FifoCountW-1:0] ack_count_i,
 
     input logic [KN_FILL_QUEUE_DEPTH-1:0] slot_bank_i,
     input logic [KN_FILL_QUEUE_DEPTH-1:0] slot_starved_i,
@@ -48,7 +54,14 @@ module kn_data_chk
     input logic [              SlotW-1:0] fill_write_idx_i,
 
     input logic wdb_rd_i,
-    input logic merge_wdb_rd_i
+    input logic merge_wdb_rd_i,
+
+    input logic err_push_i,
+    input logic err_full_i,
+    input logic fix_push_i,
+    input logic fix_full_i,
+    input logic local_valid_i,
+    input logic local_take_i
 );
 
   /* verilator lint_off PROCASSINIT */
@@ -80,8 +93,14 @@ module kn_data_chk
     assert property (bank_pop_i[b] |-> (queue_count_i[b] != '0))
     else $error("bank %0d queue popped empty", b);
 
-    // Row lock: no access to a row whose RMW write is still ahead. The write
-    // of the RMW itself is the access of the write stage.
+    // Row lock: no bank command for a row whose RMW write is still ahead. The
+    // write of the RMW itself is the command of the write stage.
+    a_row_lock_access_stage :
+    assert property ((bank_access_i[b] && acc_lock_i && (acc_set_i[KN_BANK_W-1:0] == KN_BANK_W'(b)))
+                     |-> !((bank_row_i[b] == acc_set_i[SET_W-1:KN_BANK_W])
+                           && (bank_way_i[b] == acc_way_i)))
+    else $error("bank %0d row accessed while its RMW is in the access stage", b);
+
     a_row_lock_read_stage :
     assert property ((bank_access_i[b] && rd_lock_i && (rd_set_i[KN_BANK_W-1:0] == KN_BANK_W'(b)))
                      |-> !((bank_row_i[b] == rd_set_i[SET_W-1:KN_BANK_W])
@@ -116,6 +135,33 @@ module kn_data_chk
   a_ack_commit_bound :
   assert property ((32'(ack_free_i) + 32'(ack_count_i)) <= KN_RSP_FIFO_DEPTH)
   else $error("acknowledgement FIFO over-committed");
+
+  // The tag pipe is never shown more entries than it may reserve, and a count
+  // it could reserve from never drops to zero under its reservation
+  a_rsp_shown_bound :
+  assert property (rsp_shown_i <= rsp_free_i)
+  else $error("response entries shown beyond the free count");
+
+  a_ack_shown_bound :
+  assert property (ack_shown_i <= ack_free_i)
+  else $error("acknowledgement entries shown beyond the free count");
+
+  a_rsp_shown_covers_t4 :
+  assert property (rsp_reserve_i |-> (rsp_shown_i != '0))
+  else $error("response reservation in T4 with no entry shown");
+
+  a_ack_shown_covers_t4 :
+  assert property (ack_reserve_i |-> (ack_shown_i != '0))
+  else $error("acknowledgement reservation in T4 with no entry shown");
+
+  // Error events and correction requests always find room
+  a_err_no_drop :
+  assert property (err_push_i |-> !err_full_i)
+  else $error("data error event pushed into a full FIFO");
+
+  a_fix_no_drop :
+  assert property ((fix_push_i && fix_full_i) |-> (!local_valid_i || local_take_i))
+  else $error("correction request with its FIFO and the local slot full");
 
   a_ack_t4_reserved :
   assert property (ack_t4_i |-> ack_reserve_i)

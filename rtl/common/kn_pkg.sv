@@ -71,7 +71,7 @@ package kn_pkg;
   localparam int unsigned KN_REPLAY_DEPTH = 8;
   localparam int unsigned KN_REPLAY_W = $clog2(KN_REPLAY_DEPTH);
   localparam int unsigned KN_EXCL_MONS = 64;
-  localparam int unsigned KN_RSP_FIFO_DEPTH = 4;
+  localparam int unsigned KN_RSP_FIFO_DEPTH = 8;
   localparam int unsigned KN_PIPE_STAGES = 5;
   localparam int unsigned KN_AGE_W = 12;
 

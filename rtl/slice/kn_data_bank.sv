@@ -1,7 +1,10 @@
-// One data bank: the in-order queue of tag-pipe operations to the bank and
-// its rows, kept as one 1RW sub-array per way so that a powered-down way is
-// never enabled. The queue is searched by row for the RMW locks reported in
-// T2 and for fills that must not pass an older access to their row.
+// One data bank: the in-order queue of tag-pipe operations to the bank, the
+// bank command register and the rows, kept as one 1RW sub-array per way so
+// that a powered-down way is never enabled. The access decided in one cycle is
+// registered here and reaches the RAM pins in the next, so no arbitration
+// path ends at a macro. The queue is searched by row for the RMW locks
+// reported in T2 and for fills that must not pass an older access to their
+// row.
 module kn_data_bank
   import kn_pkg::*;
 #(
@@ -30,7 +33,7 @@ module kn_data_bank
     input  logic [FILL_SLOTS-1:0][KN_WAY_W-1:0] fill_way_i,
     output logic [FILL_SLOTS-1:0]               fill_conflict_o,
 
-    // Array access
+    // Bank command of the next cycle
     input  logic [ KN_WAYS-1:0] pwr_down_i,
     input  logic                access_i,
     input  logic                write_i,
@@ -130,6 +133,37 @@ module kn_data_bank
     end
   end
 
+  // Bank command register
+  logic cmd_access_q;
+  logic cmd_write_q;
+  logic [ROW_W-1:0] cmd_row_q;
+  logic [KN_WAYS-1:0] cmd_way_en_q;
+  logic [KN_WAY_W-1:0] cmd_way_q;
+  logic [KN_ROW_W-1:0] cmd_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_access_q <= 1'b0;
+      cmd_way_en_q <= '0;
+    end else begin
+      cmd_access_q <= access_i;
+      for (int unsigned w = 0; w < KN_WAYS; w++) begin
+        cmd_way_en_q[w] <= access_i && (way_i == KN_WAY_W'(w));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (access_i) begin
+      cmd_write_q <= write_i;
+      cmd_row_q   <= row_i;
+      cmd_way_q   <= way_i;
+    end
+    if (access_i && write_i) begin
+      cmd_wdata_q <= wdata_i;
+    end
+  end
+
   // Way sub-arrays
   logic [KN_WAYS-1:0][KN_ROW_W-1:0] way_rdata;
   logic [KN_WAY_W-1:0] read_way_q;
@@ -141,10 +175,10 @@ module kn_data_bank
     ) u_ram (
         .clk_i     (clk_i),
         .pwr_down_i(pwr_down_i[w]),
-        .en_i      (access_i && (way_i == KN_WAY_W'(w))),
-        .we_i      (write_i),
-        .addr_i    (row_i),
-        .wdata_i   (wdata_i),
+        .en_i      (cmd_way_en_q[w]),
+        .we_i      (cmd_write_q),
+        .addr_i    (cmd_row_q),
+        .wdata_i   (cmd_wdata_q),
         .rdata_o   (way_rdata[w])
     );
   end
@@ -152,8 +186,8 @@ module kn_data_bank
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_way_q <= '0;
-    end else if (access_i && !write_i) begin
-      read_way_q <= way_i;
+    end else if (cmd_access_q && !cmd_write_q) begin
+      read_way_q <= cmd_way_q;
     end
   end
 

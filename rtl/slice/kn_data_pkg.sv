@@ -9,6 +9,10 @@ package kn_data_pkg;
 
   localparam int unsigned KN_BANK_QUEUE_DEPTH = 8;
   localparam int unsigned KN_FILL_QUEUE_DEPTH = 4;
+  localparam int unsigned KN_ERR_FIFO_DEPTH = 4;
+  // Stages whose read-modify-write locks its row: access, read, modify, write
+  localparam int unsigned KN_RMW_STAGES = 4;
+  localparam int unsigned KN_FIX_FIFO_DEPTH = 2;
 
   // What the fill merge leaves behind once a list walk ends
   typedef enum logic [1:0] {
@@ -28,12 +32,16 @@ package kn_data_pkg;
     logic [KN_DATA_W-1:0]    data;
   } kn_fill_line_t;
 
-  // Bank access after issue: the read stage record
+  // Bank access after issue: the record of the access and read stages.
+  // log_err and ask_fix mark the reads that may push an error event or a
+  // correction request, for which the issue kept a FIFO entry.
   typedef struct packed {
     kn_data_op_t          op;
     kn_dop_e              dop;
     logic [KN_BANK_W-1:0] bank;
     logic                 rmw;
+    logic                 log_err;
+    logic                 ask_fix;
   } kn_data_rd_t;
 
   // Modify stage of a read-modify-write

@@ -16,7 +16,7 @@ from unit.ingress.kn_fields import DOP_ECC_FIX, DOP_SCRUB
 import data_model as dm
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
-RSP_DEPTH = 4
+RSP_DEPTH = 8
 CREDITS = 4
 STARVE = 16
 FULL = (1 << 64) - 1
@@ -64,6 +64,9 @@ class DataTb:
         self.held_returns = []
         self.replayed = 0
         self.t5_log = []
+        # ready of the error event and correction request ports
+        self.err_ready = True
+        self.fix_ready = True
 
     async def start(self):
         dut = self.dut
@@ -193,8 +196,10 @@ class DataTb:
             for p in range(16):
                 self.rsp_credit[p] += (rmask >> p) & 1
                 self.ack_credit[p] += (amask >> p) & 1
-            dut.err_data_ready_i.value = 1
-            dut.ingress_data_fix_ready_i.value = 1
+            dut.err_data_ready_i.value = int(self.err_ready)
+            dut.ingress_data_fix_ready_i.value = int(self.fix_ready)
+            err_taken = self.err_ready
+            fix_taken = self.fix_ready
 
             await ReadOnly()
             # WDB port
@@ -242,9 +247,9 @@ class DataTb:
                 self._return(c, ack["port"], 1)
             if int(dut.data_mem_wb_valid_o.value):
                 self.wb.append((c, WB_DATA.unpack(dut.data_mem_wb_o.value)))
-            if int(dut.data_err_valid_o.value):
+            if int(dut.data_err_valid_o.value) and err_taken:
                 self.errs.append((c, ERR.unpack(dut.data_err_o.value)))
-            if int(dut.data_ingress_fix_valid_o.value):
+            if int(dut.data_ingress_fix_valid_o.value) and fix_taken:
                 self.fixes.append((int(dut.data_ingress_fix_set_o.value), int(dut.data_ingress_fix_way_o.value)))
             if int(dut.data_tagpipe_rmw_done_o.value):
                 self.rmw_done.append((c, int(dut.data_tagpipe_rmw_done_set_o.value)))
@@ -783,7 +788,8 @@ async def test_rsp_full_merge_wait(dut):
     the merge then waits for an entry (merge_wait) and nothing is lost."""
     tb = DataTb(dut, 8)
     await tb.start()
-    where = rows(tb.rng, 10)
+    # enough hits to fill every entry behind the held credits
+    where = rows(tb.rng, RSP_DEPTH + CREDITS + 2)
     for s, w in where:
         tb.write_full(s, w, tb.rng.getrandbits(512))
     await tb.drain()
@@ -794,6 +800,8 @@ async def test_rsp_full_merge_wait(dut):
     fill_data = tb.rng.getrandbits(512)
     line, strb, rsp, ack = expect_merge(tb, fill_data, secs)
     tb.mshr[5] = (dict(line=2, way=2), secs)
+    # the fill arrives once the hits hold every entry
+    await tb.idle(len(where) + 8)
     tb.fills.append(dict(mshr=5, resp=OKAY, data=fill_data))
     await tb.idle(80)
     assert tb.merge_wait_cycles > 0, "merge never waited"
@@ -980,3 +988,117 @@ async def test_correction_silent(dut):
         await tb.drain()
         rsp = tb.find_rsp(1, g)
         assert not tb.errs and rsp["resp"] == OKAY and rsp["data"] == tb.model.read(s, w)[0]
+
+
+@cocotb.test()
+async def test_err_granule_rule(dut):
+    """A data error record names the lowest granule of its own kind: a row with
+    a single error in a low granule and a double error in a higher one gives
+    an uncorrectable record naming the double error's granule."""
+    tb = DataTb(dut, 14)
+    await tb.start()
+    tag = 0
+    for low, high in ((0, 5), (2, 7), (1, 3)):
+        s, w = tb.rng.randrange(NUM_SETS), tb.rng.randrange(16)
+        await tb.inject(high * 64 + 4, high * 64 + 33)
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+        await tb.drain()
+        # a partial write away from both granules adds a single error below
+        pdata = tb.rng.getrandbits(512)
+        free = next(g for g in range(8) if g not in (low, high))
+        pstrb = 0x0F << (8 * free)
+        await tb.inject(low * 64 + 11)
+        assert not tb.model.partial(s, w, pdata, pstrb)
+        tb.op(DOP_RMW, s, w, port=2, tag=tag, wdb_idx=tb.put_wdb(pdata, pstrb), ack_late=1)
+        await tb.drain()
+        singles, doubles = tb.model.failing_granules(s, w)
+        assert singles == [low] and doubles == [high], f"model row {singles} {doubles}"
+        tb.errs.clear()
+        tb.read(s, w, tag=tag)
+        await tb.drain()
+        (_, ev), = tb.errs
+        assert ev["kind"] == ERR_DATA_UE and ev["granule"] == min(doubles), f"record {ev}"
+        assert tb.find_rsp(1, tag)["resp"] == SLVERR
+        tag += 1
+    # correctable records name the lowest single error
+    s, w = 3, 3
+    await tb.inject(6 * 64 + 1, 4 * 64 + 60)
+    tb.write_full(s, w, tb.rng.getrandbits(512))
+    await tb.drain()
+    tb.errs.clear()
+    tb.op(DOP_SCRUB, s, w)
+    await tb.drain()
+    (_, ev), = tb.errs
+    assert ev["kind"] == ERR_DATA_CE and ev["granule"] == min(tb.model.failing_granules(s, w)[0])
+
+
+@cocotb.test()
+async def test_err_record_line(dut):
+    """A data error record carries the line address of the row, which the
+    tag pipe has to pass with the operation. Expected to fail until the T5
+    operation carries its line."""
+    tb = DataTb(dut, 15)
+    await tb.start()
+    s, w = 7, 2
+    line = (0x1234 << 4) | s
+    await tb.inject(2 * 64 + 9)
+    tb.write_full(s, w, tb.rng.getrandbits(512))
+    await tb.drain()
+    tb.errs.clear()
+    tb.op(DOP_READ, s, w, port=1, tag=0, line=line)
+    await tb.drain()
+    (_, ev), = tb.errs
+    assert ev["line"] == line, f"record line {ev['line']:#x}, expected {line:#x}"
+
+
+@cocotb.test()
+async def test_error_burst_backpressure(dut):
+    """A burst of reads that find errors while the event and correction ports
+    are held: no event is lost or duplicated, and every row with a single
+    error is corrected, by ingress or by the unit itself."""
+    tb = DataTb(dut, 16)
+    await tb.start()
+    where = rows(tb.rng, 14)
+    for k, (s, w) in enumerate(where):
+        g = k % 8
+        if k % 5 == 4:
+            await tb.inject(g * 64 + 2, g * 64 + 40)
+        else:
+            await tb.inject(g * 64 + tb.rng.randrange(64))
+        tb.write_full(s, w, tb.rng.getrandbits(512))
+        await tb.drain()
+    tb.errs.clear()
+    tb.fixes.clear()
+    tb.err_ready = False
+    tb.fix_ready = False
+    for k, (s, w) in enumerate(where):
+        tb.read(s, w, tag=k)
+    await tb.idle(60)
+    assert not tb.errs and not tb.fixes
+    tb.err_ready = True
+    await tb.idle(20)
+    tb.fix_ready = True
+    await tb.drain()
+    expect = sorted((s, w, ERR_DATA_UE if tb.model.failing_granules(s, w)[1] else ERR_DATA_CE)
+                    for s, w in where)
+    got = sorted((e["set"], e["way"], e["kind"]) for _, e in tb.errs)
+    assert got == expect, f"events {got}, expected {expect}"
+    for k, (s, w) in enumerate(where):
+        data, err, _, _ = tb.model.read(s, w)
+        rsp = tb.find_rsp(1, k)
+        assert rsp["data"] == data and rsp["resp"] == (SLVERR if err else OKAY), f"row {s}/{w}"
+    # requests that reached the ingress port are run as ingress would
+    dut._log.info("%d rows, %d correction requests reached ingress", len(where), len(tb.fixes))
+    for s, w in tb.fixes:
+        tb.op(DOP_ECC_FIX, s, w)
+    await tb.drain()
+    for s, w in where:
+        tb.model.fix(s, w)
+    tb.errs.clear()
+    tb.fixes.clear()
+    for s, w in where:
+        tb.op(DOP_SCRUB, s, w)
+    await tb.drain()
+    left = sorted((e["set"], e["way"]) for _, e in tb.errs if e["kind"] == ERR_DATA_CE)
+    assert not left, f"single errors left uncorrected in {left}"
+    assert not tb.fixes
