@@ -113,6 +113,7 @@ module kn_data
 
   // Merge and fill queue
   logic merge_wdb_rd;
+  logic merge_wdb_want;
   logic [KN_WDB_W-1:0] merge_wdb_idx;
   logic merge_rsp_take;
   logic merge_ack_take;
@@ -276,7 +277,7 @@ module kn_data
       .lock_way_i      (lock_way),
       .busy_now_i      (busy_now),
       .busy_next_i     (busy_next),
-      .merge_wdb_rd_i  (merge_wdb_rd),
+      .merge_wdb_want_i(merge_wdb_want),
       .err_room_i      (err_room),
       .fix_room_i      (fix_room),
       .fix_valid_i     (local_valid),
@@ -542,6 +543,7 @@ module kn_data
       .rsp_take_o       (merge_rsp_take),
       .ack_take_o       (merge_ack_take),
       .wait_o           (data_tagpipe_merge_wait_o),
+      .wdb_want_o       (merge_wdb_want),
       .wdb_rd_o         (merge_wdb_rd),
       .wdb_idx_o        (merge_wdb_idx),
       .wdb_data_i       (ingress_data_wdb_rd_data_i),

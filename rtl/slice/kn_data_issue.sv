@@ -35,7 +35,7 @@ module kn_data_issue
     // Bank and port state
     input logic [KN_BANKS-1:0] busy_now_i,
     input logic [KN_BANKS-1:0] busy_next_i,
-    input logic                merge_wdb_rd_i,
+    input logic                merge_wdb_want_i,
     input logic                err_room_i,
     input logic                fix_room_i,
 
@@ -173,7 +173,7 @@ module kn_data_issue
           && !((uses_read[b] || late_write[b]) && fill_prio[b])
           && !(uses_read[b] && busy_now_i[b])
           && !(late_write[b] && busy_next_i[b])
-          && !(uses_wdb[b] && merge_wdb_rd_i)
+          && !(uses_wdb[b] && merge_wdb_want_i)
           && !(uses_wb[b] && fill_wb_hold)
           && !(logs_err[b] && !err_room_i)
           && !(asks_fix[b] && !fix_room_i);
@@ -181,27 +181,36 @@ module kn_data_issue
   end
 
   // ---------------------------------------------------------------------------
-  // Local correction first, then the banks in turn
+  // Local correction first, then the queue heads in turn, then the T5
+  // operation. The T5 operation only takes a cycle that no queue head can use
+  // and never one that reads the WDB, so neither the WDB port nor the choice
+  // among the queue heads waits for the T5 input.
 
   logic [KN_BANK_W-1:0] fix_bank;
-  logic [Banks-1:0] arb_req;
+  logic [Banks-1:0] queue_req;
+  logic [Banks-1:0] queue_gnt;
+  logic [Banks-1:0] t5_req;
   logic [Banks-1:0] issue_gnt;
 
   assign fix_bank = fix_set_i[KN_BANK_W-1:0];
   assign fix_take_o = fix_valid_i && !busy_now_i[fix_bank] && !fill_prio[fix_bank] && !row_locked(
       lock_valid_i, lock_set_i, lock_way_i, fix_set_i[SET_W-1:0], fix_way_i
   );
-  assign arb_req = fix_take_o ? '0 : eligible;
+  assign queue_req = fix_take_o ? '0 : (eligible & head_valid_i);
+  assign t5_req = (fix_take_o || (queue_req != '0)) ? '0 : (eligible & ~head_valid_i & ~uses_wdb);
 
   kn_rr_arb #(
       .N(Banks)
   ) u_issue_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (arb_req),
-      .gnt_o   (issue_gnt),
-      .accept_i(|arb_req)
+      .req_i   (queue_req),
+      .gnt_o   (queue_gnt),
+      .accept_i(|queue_req)
   );
+
+  // At most one bank holds the T5 operation
+  assign issue_gnt = queue_gnt | t5_req;
 
   logic [KN_BANK_W-1:0] gnt_bank;
 

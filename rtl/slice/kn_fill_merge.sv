@@ -46,6 +46,7 @@ module kn_fill_merge
     output logic wait_o,
 
     // Write-data buffer
+    output logic                     wdb_want_o,
     output logic                     wdb_rd_o,
     output logic      [KN_WDB_W-1:0] wdb_idx_o,
     input  kn_wdata_t                wdb_data_i,
@@ -149,6 +150,10 @@ module kn_fill_merge
   assign rsp_take_o = pop && need_rsp;
   assign ack_take_o = pop && need_ack;
   assign wdb_rd_o = pop && need_wdb;
+
+  // The bank issue keeps off the WDB port whenever the walk may read it, so
+  // that the issue does not wait for the response-entry check of the pop
+  assign wdb_want_o = walk_active_q && sec_valid_i && need_wdb;
   assign wdb_idx_o = sec_i.wdb_idx;
 
   // A walk starts when the walk stage is free or ends now and the fill queue
