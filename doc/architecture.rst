@@ -55,9 +55,9 @@ Both networks are crossbars with credit flow control and one register stage each
 
 The request network carries headers on one lane and write data on another. The header buffers at a slice are its ingress queues, a read FIFO and a write FIFO for each source port. The data of a write, atomic or stash (512 bits and 64 strobes) goes into a two-line data buffer for that port at the slice. When ingress picks the request, its line is copied into the slice's 32-line write-data buffer (WDB) and the data credit goes back. Two lines per port are less than a credit round trip, so one port can only write one slice at half a line per cycle, but several ports together still give the slice one write per cycle. Because only the pick writes it, the WDB has a single writer and can be a RAM.
 
-The response network has a data lane, which carries read lines with their ROB slot and RRESP, and an acknowledge lane, which carries write acknowledgements with their tracker index, BRESP and the 64-bit atomic result. A front end reserved the ROB slot or tracker entry before sending the request, so it can always drain its response buffers, and R or B backpressure never reaches a slice. A slice may still have to wait while other slices are answering the same port, so each slice has a response FIFO of four lines and four acknowledgements, bypassed when empty. An entry is held from the T3 decision until its response leaves, five to six cycles later, so four entries carry only about 0.8 lines per cycle of read hits, which is listed as a known deviation from the hit target.
+The response network has a data lane, which carries read lines with their ROB slot and RRESP, and an acknowledge lane, which carries write acknowledgements with their tracker index, BRESP and the 64-bit atomic result. A front end reserved the ROB slot or tracker entry before sending the request, so it can always drain its response buffers, and R or B backpressure never reaches a slice. A slice may still have to wait while other slices are answering the same port, so each slice has a response FIFO of eight lines and eight acknowledgements (``KN_RSP_FIFO_DEPTH``), bypassed when empty. An entry is reserved in T4 and counted free again in the cycle after its response leaves, and T3 decides on the count of the cycle before, so on the hit path one entry serves one response every five cycles, or six when the operation waits one cycle in its bank queue. Eight entries therefore let a slice answer one line per cycle and still absorb a few cycles in which a port has no credit.
 
-The response FIFO is reserved in T4, but only by operations that are answered without waiting for a fill (hits, acknowledgements of writes, and answers of no-allocate misses served from the array). The fill merge takes an entry at the moment it produces each response, and it waits when the FIFO is full. While it waits, T4 reserves nothing, so hits replay and the merge gets the next free entry. Reserving for fills in T4 would tie up the entries for a whole memory round trip.
+The response FIFO is reserved in T4, but only by operations that are answered without waiting for a fill (hits, acknowledgements of writes, and answers of no-allocate misses served from the array). The fill merge takes an entry at the moment it produces each response, and it waits when the FIFO is full. While it waits, T4 reserves nothing, so hits replay and the merge gets the next free entry. Reserving for fills in T4 would tie up the entries for a whole memory round trip. The free counts that T3 sees are also capped by the room in the bank queues (see Fills).
 
 Slice pipeline
 ==============
@@ -134,7 +134,12 @@ Fills
 
 A fill write takes a bank cycle that no tag-pipeline operation uses. Under a steady stream of hits to one bank there might be no such cycle, so a fill that has waited 16 cycles for its bank asks ingress for one empty pick slot. The empty slot reaches the banks six cycles later and the oldest waiting fill takes it. A fill therefore waits at most about 24 cycles for its bank, and this bound is part of the MSHR retirement bound.
 
-``kn_data`` also uses the empty slot as backpressure. It asks for empty pick slots while any of its bank queues (8 deep) holds 2 or more operations. A partial write takes two bank cycles, so without this a stream of partial writes to one bank would overflow its queue.
+A partial write takes two bank cycles and a partial write to a locked row waits for the write before it, so a stream of partial writes to one bank can fill its queue (8 deep) faster than it drains. Two limits keep every queue from overflowing, whatever the response FIFO depth.
+
+* The free response and acknowledgement counts shown to T3 are never larger than the room left in the fullest bank queue once the operations in T4 and T5 have entered it. An operation that T3 admits in cycle n enters its queue by cycle n + 2, so every operation that reserves an entry finds room. A count that T3 could have reserved from in the previous cycle is never shown as 0, because T3 subtracts the reservation in T4 from the count it sees. The checker asserts both.
+* Operations that reserve nothing (full-line writes, victim reads, write-arounds, maintenance, scrub and correction operations) are held back by empty pick slots. ``kn_data`` asks for them while any bank queue holds 2 or more operations, and at most six more operations reach the banks before the first empty slot does.
+
+The queue checker asserts that no queue is pushed while full.
 
 Memory ordering
 ===============
@@ -149,13 +154,36 @@ A memory read error goes back to the requesters as described above. Read errors 
 Data array and ECC
 ==================
 
-``kn_data`` has four banks selected by set[1:0]. Each is a one-port RAM of 576-bit rows holding eight 64-bit granules and their eight check bytes, and each does one access per cycle. Operations from the tag pipeline execute in issue order within a bank, and fills and scrub reads use the cycles left over. A full-line write is a plain write. A partial write, an atomic and an ECC correction are read-modify-writes, which read the row, correct it, merge the bytes or run the ALU, encode it and write it back. From the read until the write, the row (set and way) is locked, and every access to that row waits in the bank, so a victim read can never fall between the read and the write of an RMW.
+``kn_data`` has four banks selected by set[1:0]. Each is a one-port RAM of 576-bit rows holding eight 64-bit granules and their eight check bytes, and each does one access per cycle. Every access is first loaded into the command register of its bank (row, way enables, write enable and write data), and only that register drives the RAM pins, so no queue head, lock compare or fill choice reaches a macro in the cycle in which it is decided. Operations from the tag pipeline execute in issue order within a bank, and fills and scrub reads use the cycles left over.
 
-Each data granule is a 72-bit SECDED codeword (``kn_secded_enc``, ``kn_secded_dec``). A single-bit error is corrected in the data that is used and then written back by an ECC-correction RMW that ingress injects. The correction rereads the row when it runs, so a write that came in between is kept. A double-bit error returns SLVERR on every beat of the line request and is reported. The granule keeps failing until a write covers all of it. A partial write into it stores the merged bytes with check bits that always decode as uncorrectable (codeword bits 64 and 65 inverted from the correct check bits), so a corrupt granule never gets good ECC by accident. A victim read that finds such a granule writes the line back with that granule's strobes cleared.
+One operation per cycle is issued into the shared access stage. It comes from the head of a bank queue or, when its bank queue is empty, straight from T5, so that an unloaded read hit loads the command register at the end of T5, reads the bank in the next cycle and is checked and answered in the cycle after, as the latency budget assumes. The T5 operation only takes a cycle that no queue head can use, and only if it does not read the WDB, so the WDB read port and the choice among the queue heads never wait for the T5 input. An operation that has to wait goes into its bank queue and costs one more cycle. The WDB port is shared with the fill merge, which has priority, and an issue that reads the WDB waits whenever the merge walk holds a write or an atomic that may read it in that cycle.
+
+.. list-table:: Data array stages
+   :header-rows: 1
+   :widths: 14 86
+
+   * - stage
+     - work
+   * - issue
+     - pick the operation (a queue head, the T5 operation or a local correction) and the fill write, and load the bank command registers
+   * - access
+     - the bank reads the row, and the WDB line of a partial write or write-around arrives
+   * - read
+     - check and correct the row, answer reads, acknowledge partial write and atomic hits, copy victim and write-around lines toward ``kn_mem``, report errors
+   * - modify
+     - merge the bytes or run the ALU of a read-modify-write
+   * - write
+     - encode the row and load the write into the bank command register
+
+A full-line write reads its WDB line at issue and loads its write in the next cycle. A partial write, an atomic and an ECC correction are read-modify-writes, which read the row, correct it, merge the bytes or run the ALU, encode it and write it back. The row (set and way) is locked from issue until the write stage has loaded the write, and every access to that row waits in its bank, fills and victim reads included. An access decided in a later cycle reaches the RAM after the write, so a victim read can never fall between the read and the write of an RMW. The locks are reported to T2 together with the RMWs still queued and the one in T5.
+
+Each data granule is a 72-bit SECDED codeword (``kn_secded_enc``, ``kn_secded_dec``). A single-bit error is corrected in the data that is used and then written back by an ECC-correction RMW. The correction rereads the row when it runs, so a write that came in between is kept. A double-bit error returns SLVERR on every beat of the line request and is reported. The granule keeps failing until a write covers all of it. A partial write into it stores the merged bytes with check bits that always decode as uncorrectable (codeword bits 64 and 65 inverted from the correct check bits), so a corrupt granule never gets good ECC by accident. A victim read that finds such a granule writes the line back with that granule's strobes cleared.
+
+Errors are never dropped. A read that can report an error is issued only while the 4-entry event FIFO has an entry for it and for every such read already in the access and read stages. A read of a row that stays in the array (a read, a clean or a scrub) can also ask for a correction, and it is issued only while the 2-entry correction FIFO toward ingress and a one-entry local correction slot have room in the same way. Otherwise the read waits at its bank head. A request that finds the FIFO full goes into the local slot, which ``kn_data`` issues itself as an ECC-correction RMW ahead of the bank heads once the row is not locked and the bank is free. The local slot is needed because ingress takes correction requests only in pick slots that ``kn_data`` does not ask to leave empty. With the bank queues filled behind a waiting read, the correction FIFO would otherwise never drain. The checker asserts that no event and no request finds its FIFO full.
 
 Tag entries use the same kind of code over the payload valid, dirty, stash, partition and tag, in that order from bit 0, followed by seven check bits. A correctable tag error is fixed in T1 for the lookup and written back in T4 by the operation that found it. An uncorrectable one makes the operation return SLVERR, invalidates the way and is reported, except in a pending way, which is repaired from its MSHR.
 
-Error events go from each slice to ``kn_csr`` over one valid and ready port. ``kn_data`` and ``kn_tagpipe`` each hold their events in a 4-entry FIFO, because neither can stall, and an arbiter in ``kn_slice`` passes one event at a time from them and from ``kn_mem``. A data event carries set, way and granule with line address 0, because data errors are logged by set and way.
+Error events go from each slice to ``kn_csr`` over one valid and ready port. ``kn_data`` and ``kn_tagpipe`` each hold their events in a 4-entry FIFO, and an arbiter in ``kn_slice`` passes one event at a time from them and from ``kn_mem``. A data event carries set, way, granule and the line address. Its granule is the lowest one with an error of the event's kind, so an uncorrectable event names the lowest uncorrectable granule even when a lower granule has a single-bit error. The line address has to come with the operation from T5, which does not carry it yet, so data events still show line address 0 (see Known deviations).
 
 ECC injection is done at the RAM write ports of the slice named in ECC_INJECT. The mask of bits to flip is XORed into the codeword of the next data-row write (in the chosen granule) or the next tag entry write (in the lowest way written), and the slice tells ``kn_csr`` to clear ARM. In a data row, bits 0 to 511 are the data (granule g at bits 64g to 64g + 63) and bit 512 + 8g + j is check bit j of granule g. ``kn_csr`` maps the register's GRANULE and bit position onto this numbering, so positions 0 to 63 are data bits of the granule and 64 to 71 its check bits.
 
@@ -305,17 +333,15 @@ The RTL does not yet keep the specification rules below in the cases given. The 
 
    * - case in the RTL
      - rule not yet kept
-   * - ``kn_data`` drops a data error event when its 4-entry event FIFO is full, and ``kn_tagpipe`` drops a tag error record once 4 are waiting. A burst of errors therefore leaves the error counters low.
+   * - ``kn_tagpipe`` drops a tag error record once 4 are waiting. A burst of tag errors therefore leaves the error counters low.
      - Every detected error event increments exactly one counter, and counters never miss an event (*Knighton-LLC interface*, Error counters and error log).
-   * - ``kn_data`` also drops an ECC-correction request when its correction FIFO is full. The single-bit error then stays in the row until a later access or the scrubber finds it again.
-     - A single-bit data error is followed by an ECC correction that writes the line back (*Knighton-LLC interface*, ECC at the ports).
+   * - A data error record carries line address 0, because the T5 operation that ``kn_data`` receives holds set and way but not the line.
+     - ADDR is the line address for data kinds (*Knighton-LLC interface*, Error counters and error log).
    * - A replay-queue entry compares 12-bit ages, and the compare goes wrong once an entry has waited more than 2,047 picks.
      - Same-line order holds through replays, and an old operation is never held behind a younger one (Replay).
    * - A write or atomic that joins an MSHR clears the monitors of its line in T4, before the fill returns, so it clears them even when the fill fails.
      - A write merged into a fill that fails is not performed and clears no monitor (*Knighton-LLC interface*, Exclusive accesses).
    * - An exclusive read miss sets its monitor in T4, before the fill returns, and the monitor stays set when the fill fails.
      - An exclusive read whose fill fails sets no monitor (*Knighton-LLC interface*, Exclusive accesses).
-   * - Read hits to one slice reach about 0.8 lines per cycle, because each of the four response FIFO entries is held for five to six cycles.
-     - One slice returns at least 0.95 lines per cycle of random read hits (Budgets).
    * - Clean-victim miss streaming reaches 0.698 lines per cycle, because the tag pipe does not re-check the MSHR free count in T4 and a miss woken by a fill can replay once more.
      - Streaming misses with clean victims sustain at least 0.70 lines per cycle per slice (Budgets).

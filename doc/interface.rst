@@ -912,7 +912,7 @@ Each event also produces a record for the error log, a FIFO of 8 records. ERR_LO
    * - WAY
      - way of the line (data and tag kinds), 0 for memory kinds
    * - GRANULE
-     - lowest 64-bit granule with the logged error (data kinds), 0 otherwise
+     - lowest 64-bit granule with an error of the record's kind (data kinds): the lowest uncorrectable granule for kind 1 and the lowest correctable one for kind 0. It is 0 for the other kinds.
    * - SCRUB
      - 1 if the scrubber found the error
    * - RESP
@@ -920,7 +920,7 @@ Each event also produces a record for the error log, a FIFO of 8 records. ERR_LO
    * - SET
      - set index of the line (bits above log2(``NUM_SETS``) read 0)
    * - ADDR
-     - line address PA[47:6] for memory kinds. It is 0 for data kinds, which SET and WAY locate, and 0 for tag kinds because the tag itself is in doubt.
+     - line address PA[47:6] for memory and data kinds. It is 0 for tag kinds because the tag itself is in doubt.
 
 ECC error injection
 -------------------

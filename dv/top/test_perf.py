@@ -21,9 +21,6 @@ MISS_STREAM_ISSUE = pytest.mark.xfail(
     "can replay once more", strict=False)
 
 
-@pytest.mark.xfail(reason="known issue: read hits reach 0.799 lines per cycle against 0.95 (make test-top); a "
-                   "response FIFO entry is held from the T3 decision until the response leaves, and four "
-                   "entries carry about 0.8 lines per cycle", strict=False)
 def test_read_hits():
     measure("read_hits")
 
