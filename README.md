@@ -35,11 +35,11 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-top` (test_read_hits) |
-| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.892 | `make test-top` (test_hit_mix_strobed) |
+| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.905 | `make test-top` (test_hit_mix_strobed) |
 | one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test-top` (test_full_line_write_stream) |
 | streaming misses, clean victims | >= 0.70 lines/cycle | 0.698 (missed) | `make test-top` (test_miss_stream_clean) |
-| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.692 (missed) | `make test-top` (test_miss_stream_clean_with_hits) |
-| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.689 | `make test-top` (test_miss_stream_dirty) |
+| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.693 (missed) | `make test-top` (test_miss_stream_clean_with_hits) |
+| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.688 | `make test-top` (test_miss_stream_dirty) |
 | unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 13 | `make test-top` (test_hit_latency) |
 | partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test-top` (test_partition_isolation) |
 | MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` (dv/unit/mshr_mem test_reuse_period) |
@@ -48,7 +48,7 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
-- Clean-victim miss streaming reaches 0.698 and 0.692 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
+- Clean-victim miss streaming reaches 0.698 and 0.693 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
 - The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. A new ECC_INJECT write in the one or two cycles between a flip and the register block clearing ARM is lost.
 - `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
 - kn_tagpipe drops tag error events when its event FIFO is full, so the error counters can undercount bursts of tag errors.
