@@ -397,13 +397,21 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
 Among the thousand worst endpoints of ``kn_data`` only the two signals above
 appear, so its third row is the worst flop-to-flop path.
 
+The ``kn_data`` figures in these tables are those of the version without bank
+command registers. Every bank access is now loaded into a register that alone
+drives the macro pins, so the three paths above end at flops. The synthesis of
+that version (``make synth UNIT=kn_data SIZE=layout``) was started, but it was
+stopped after almost two hours in ABC mapping on the shared machine, so its
+slack and cell count have not been measured.
+
 Open issues
 ~~~~~~~~~~~
 
 Two units miss the 2.35 ns clock after synthesis and must be pipelined in the
-RTL. ``kn_data`` misses by 1.86 ns, and by 1.37 ns on a flop-to-flop path,
-because the bank arbitration drives the macro enables and addresses
-combinationally from the tag pipeline and the fill merge. ``kn_tagpipe``
+RTL. ``kn_data`` missed by 1.86 ns, and by 1.37 ns on a flop-to-flop path,
+because the bank arbitration drove the macro enables and addresses
+combinationally from the tag pipeline and the fill merge. The bank command
+registers that remove those paths are in, but not yet measured (above). ``kn_tagpipe``
 misses by 68 ps on the victim path from the way power-down input. That input
 comes straight from a flop in ``kn_maint``, so the path may pass inside the
 slice, but the unit result stands until the ``kn_top`` synthesis shows it.
