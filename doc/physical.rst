@@ -483,16 +483,23 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
 Among the thousand worst endpoints of ``kn_data`` only the two signals above
 appear, so its third row is the worst flop-to-flop path.
 
+The ``kn_data`` figures in these tables are those of the version without bank
+command registers. Every bank access is now loaded into a register that alone
+drives the macro pins, so the three paths above end at flops. The synthesis of
+that version (``make synth UNIT=kn_data SIZE=layout``) was started, but it was
+stopped after almost two hours in ABC mapping on the shared machine, so its
+slack and cell count have not been measured.
+
 Open issues
 ~~~~~~~~~~~
 
-One unit misses the 2.35 ns clock after synthesis and must be pipelined in the
-RTL. ``kn_data`` misses by 1.86 ns, and by 1.37 ns on a flop-to-flop path,
-because the bank arbitration drives the macro enables and addresses
-combinationally from the tag pipeline and the fill merge. ``kn_tagpipe`` used
-to miss by 68 ps on the victim path from the way power-down input. The ways a
-victim may come from are now registered in T2, and the unit meets the clock
-with 267 ps to spare.
+``kn_data`` missed the 2.35 ns clock after synthesis by 1.86 ns, and by 1.37 ns on a
+flop-to-flop path, because the bank arbitration drove the macro enables and
+addresses combinationally from the tag pipeline and the fill merge. The bank
+command registers that remove those paths are in, but not yet measured (above).
+``kn_tagpipe`` used to miss by 68 ps on the victim path from the way power-down
+input. The ways a victim may come from are now registered in T2, and the unit
+meets the clock with 267 ps to spare.
 
 Only ``kn_csr``, ``kn_maint`` and ``kn_ingress`` are under the 40,000-cell
 layout limit, and ``kn_ingress`` has not been laid out yet. The other units are
