@@ -128,7 +128,10 @@ module kn_data
   logic [Slots-1:0] slot_starved;
   logic [Slots-1:0][SET_W-1:0] slot_set;
   logic [Slots-1:0][KN_WAY_W-1:0] slot_way;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Slots-1:0] slot_row_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SlotW-1:0] slot_head;
   logic fill_write;
   logic [SlotW-1:0] fill_write_idx;
@@ -569,8 +572,11 @@ module kn_data
   // ---------------------------------------------------------------------------
   // Response FIFOs, reservations and empty pick slots
 
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(KN_RSP_FIFO_DEPTH + 1)-1:0] rsp_count;
   logic [$clog2(KN_RSP_FIFO_DEPTH + 1)-1:0] ack_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   kn_data_rsp u_rsp (
       .clk_i            (clk_i),

@@ -201,7 +201,10 @@ module kn_data_read
 
   // Error events. The record names the lowest granule of its own kind.
   logic err_push;
+  // Read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic err_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic err_empty;
   kn_err_t err_event;
 
