@@ -18,8 +18,6 @@ UNIT_BUILDS := common common_asap7 dist tagpipe mshr_mem ingress_data maint csr
 kn_top_FILES := rtl/kn_top.f
 kn_top_LINT_FILES := rtl/kn_checkers.f
 kn_top_TOP := kn_top
-# Elaboration reads the whole design at the layout size; at the full size
-# Yosys needs more memory than the machine has (see README.md)
 kn_top_ELAB_PARAMS := NUM_PORTS=2 NUM_CORE_PORTS=1 NUM_SLICES=2 NUM_SETS=256
 # Verilator lints the same code at the layout size in a twentieth of the
 # time; slang checks the full size
@@ -55,7 +53,19 @@ csr_FILES := rtl/common.f rtl/csr.f
 csr_LINT_FILES := rtl/common_checkers.f rtl/csr_checkers.f
 csr_TOP := kn_csr
 
+# The full size, read by elaboration only: Yosys flattens what it reads, so the
+# slice is read once on its own and the top with the slice as a black box
+FULL_PARAMS := NUM_PORTS=10 NUM_CORE_PORTS=8 NUM_SLICES=16 NUM_SETS=2048
+kn_top_full_FILES := rtl/kn_top.f
+kn_top_full_TOP := kn_top
+kn_top_full_ELAB_PARAMS := $(FULL_PARAMS)
+kn_top_full_ELAB_BLACKBOX := kn_slice
+kn_slice_full_FILES := rtl/kn_top.f
+kn_slice_full_TOP := kn_slice
+kn_slice_full_ELAB_PARAMS := $(FULL_PARAMS)
+
 BUILDS := $(SHIPPED_BUILDS) $(UNIT_BUILDS)
+ELAB_BUILDS := $(BUILDS) kn_top_full kn_slice_full
 RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
 
 .PHONY: test-top test-full ci lint lint-format lint-verible test elab model formal mutants mutants-ci format check-builds
@@ -113,12 +123,12 @@ test-full:
 	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m full \
 	  --junitxml=$(BUILD)/test_full_results.xml dv/top
 
-elab: check-builds $(addprefix elab-,$(BUILDS))
+elab: check-builds $(addprefix elab-,$(ELAB_BUILDS))
 
 elab-%: check-builds
 	mkdir -p $(BUILD)/elab/$*
 	KN_ELAB_FILES="$($*_FILES)" KN_ELAB_TOP="$($*_TOP)" KN_ELAB_PARAMS="$($*_ELAB_PARAMS)" \
-	  KN_ELAB_DIR=$(BUILD)/elab/$* \
+	  KN_ELAB_BLACKBOX="$($*_ELAB_BLACKBOX)" KN_ELAB_DIR=$(BUILD)/elab/$* \
 	  yosys -q -l $(BUILD)/elab/$*/yosys.log -c scripts/elab.tcl
 	@echo "elab $*: no latch, loop, undriven or multiply driven net"
 

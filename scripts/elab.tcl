@@ -1,10 +1,10 @@
 # Elaboration checks: no latch outside the clock-gate wrapper, no combinational
 # loop, no multiply driven and no undriven net.
 #
-# KN_ELAB_FILES lists the .f files, KN_ELAB_TOP names the top module and
-# KN_ELAB_PARAMS its parameters. With no
-# top, every module that nothing instantiates is elaborated with its default
-# parameters, which is how the primitives are checked.
+# KN_ELAB_FILES lists the .f files, KN_ELAB_TOP names the top module,
+# KN_ELAB_PARAMS its parameters and KN_ELAB_BLACKBOX the modules left as black
+# boxes. With no top, every module that nothing instantiates is elaborated with
+# its default parameters, which is how the primitives are checked.
 yosys -import
 
 set top $::env(KN_ELAB_TOP)
@@ -19,6 +19,12 @@ if {$top ne ""} {
 if {[info exists ::env(KN_ELAB_PARAMS)]} {
   foreach param $::env(KN_ELAB_PARAMS) {
     lappend read_args -G $param
+  }
+}
+# Modules read by a build of their own are kept as black boxes here
+if {[info exists ::env(KN_ELAB_BLACKBOX)]} {
+  foreach module $::env(KN_ELAB_BLACKBOX) {
+    lappend read_args --blackboxed-module $module
   }
 }
 read_slang --ignore-assertions {*}$read_args
