@@ -68,9 +68,9 @@ BUILDS := $(SHIPPED_BUILDS) $(UNIT_BUILDS)
 ELAB_BUILDS := $(BUILDS) kn_top_full kn_slice_full
 RTL_SOURCES = $(shell find rtl -name '*.sv' | sort)
 
-.PHONY: test-top test-full ci lint lint-format lint-verible test elab model formal mutants mutants-ci format check-builds
+.PHONY: test-top test-full ci lint lint-format lint-verible test elab model formal mutants mutants-ci format check-builds coverage
 
-ci: lint test elab formal mutants-ci
+ci: lint test elab formal mutants-ci coverage
 
 # Every file list of a build and every file in it must be there
 check-builds:
@@ -122,6 +122,13 @@ test-full:
 	mkdir -p $(BUILD)
 	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m full \
 	  --junitxml=$(BUILD)/test_full_results.xml dv/top
+
+# Line and branch coverage of rtl/ over the tests that CI runs, from models
+# built with coverage; fails under 90% or when a run left no data
+COVERAGE_JOBS ?= auto
+coverage:
+	mkdir -p $(BUILD)/coverage
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(COVERAGE_JOBS)
 
 elab: check-builds $(addprefix elab-,$(ELAB_BUILDS))
 

@@ -32,6 +32,15 @@ VERILATOR_ARGS = [
 ]
 
 
+# KN_COVERAGE=1 builds every model with line and branch coverage in a folder of
+# its own and has each run write coverage.dat (make coverage)
+COVERAGE = os.environ.get("KN_COVERAGE", "0") == "1"
+COVERAGE_ARGS = ["--coverage-line"]
+COVERAGE_SUFFIX = "_cov"
+# Left in a run folder before the run, so a run that wrote no coverage data is seen
+COVERAGE_MARKER = "coverage.expected"
+
+
 class BuildError(RuntimeError):
     """The model did not build; a mutant run tells this apart from a test failure."""
 
@@ -100,6 +109,10 @@ def run(
     results check.
     """
     name = name or toplevel
+    extra_args = list(extra_args)
+    if COVERAGE:
+        name += COVERAGE_SUFFIX
+        extra_args += COVERAGE_ARGS
     if isinstance(testcase, (list, tuple)):
         testcase = list(testcase)
     build_dir = BUILD / name
@@ -121,6 +134,12 @@ def run(
     run_name = re.sub(r"[^A-Za-z0-9_.-]+", "_", f"{test_module}-{testcase or 'all'}-{seed}")
     test_dir = build_dir / run_name
     test_dir.mkdir(parents=True, exist_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        coverage_file = test_dir / "coverage.dat"
+        coverage_file.unlink(missing_ok=True)
+        (test_dir / COVERAGE_MARKER).write_text(f"{test_module} {testcase or 'all'} {seed}\n")
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     # The cocotb module is found beside the calling test file or under dv/
     caller_dir = str(Path(inspect.stack()[1].filename).resolve().parent)
     extra_env = dict(extra_env or {})
@@ -136,7 +155,7 @@ def run(
         build_dir=build_dir,
         test_dir=test_dir,
         # Random initial state, reproducible from the test seed
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=env,
         results_xml=str(test_dir / "results.xml"),
     )
