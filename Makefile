@@ -118,9 +118,11 @@ test-top:
 	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m "top and not full" \
 	  --junitxml=$(BUILD)/test_top_results.xml dv/top
 
+# Full-size runs share one large model and go one at a time unless asked
+FULL_JOBS ?= 1
 test-full:
 	mkdir -p $(BUILD)
-	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n auto -q -rfEX -m full \
+	KN_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -n $(FULL_JOBS) -q -rfEX -m full \
 	  --junitxml=$(BUILD)/test_full_results.xml dv/top
 
 # Line and branch coverage of rtl/ over the tests that CI runs, from models

@@ -24,10 +24,15 @@ def sources():
     return files
 
 
+def output_dir(testcase, config):
+    """build/<test>, or build/<test>_full for the full size, so the two sizes keep their own results."""
+    return kn_sim.BUILD / (f"{testcase}_full" if config == "full" else testcase)
+
+
 def run_top(module, testcase, config="small", seed=1, timeout=None):
     """Run one cocotb test of dv/top/<module>.py on a named configuration."""
     cfg = CONFIGS[config]
-    out = kn_sim.BUILD / testcase
+    out = output_dir(testcase, config)
     out.mkdir(parents=True, exist_ok=True)
     env = {
         "KN_TB_CONFIG": json.dumps(cfg.parameters()),
@@ -50,6 +55,6 @@ def run_top(module, testcase, config="small", seed=1, timeout=None):
     )
 
 
-def figures(testcase):
-    path = kn_sim.BUILD / testcase / "figures.json"
+def figures(testcase, config="layout"):
+    path = output_dir(testcase, config) / "figures.json"
     return json.loads(path.read_text()) if path.exists() else {}
