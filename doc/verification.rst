@@ -140,6 +140,41 @@ Tests
 
 Test names are the pytest functions in ``dv/top``. Each runs one cocotb test of the same name (without ``test_``) on the configuration given.
 
+Sizes
+-----
+
+The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 request ports (1 core port), 2 slices and 256 sets per slice, and it is what CI runs (``make test`` and ``make coverage``). The full build has 10 request ports (8 core ports), 16 slices and 2,048 sets per slice. Tests marked ``full`` run on it with ``make test-full``, one at a time and outside CI, because its Verilator model takes far longer to build than the CI budget allows (see the known issues in the README). A full-size test runs the cocotb test of the layout test with the same name and keeps its results in ``build/<test>_full/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - full-size test
+     - what the full size adds
+   * - ``test_smoke_every_port_every_slice_full``
+     - a write and a read-back on another port for each of the 160 port and slice pairs
+   * - ``test_first_cycle_after_reset_full``
+     - initialization of 2,048 sets within ``NUM_SETS`` + 64 cycles, writes from all ten ports in flight at the second reset
+   * - ``test_bursts_same_id_across_slices_full``
+     - one ID streaming over 16 slices
+   * - ``test_two_slices_one_port_full``
+     - design review case 15 with 16 slices in the response network
+   * - ``test_random_hot_lines_full``
+     - 4,500 random bursts from ten ports to hot lines in every slice
+   * - ``test_read_hits_full``
+     - read hits from the eight core ports into slice 0, one offered per cycle, over 20,000 cycles
+   * - ``test_hit_mix_strobed_full``
+     - seven core ports reading and one writing, all hits in slice 0
+   * - ``test_miss_stream_clean_full``, ``test_miss_stream_dirty_full``
+     - the miss streams over the 32,768 lines of one full-size slice
+   * - ``test_hit_latency_full``
+     - the unloaded read-hit latency from each of the ten ports to each of the sixteen slices, worst case against 14 cycles
+
+The full-size tests whose layout runs are known to miss their target (``test_read_hits_full`` and ``test_miss_stream_clean_full``) carry the same expected-failure mark, because the cause lies in each slice and does not depend on the size.
+
+All tests
+---------
+
 .. list-table::
    :header-rows: 1
    :widths: 30 10 60
@@ -342,6 +377,28 @@ The bus monitor samples these for every request and response. Each test writes i
      - memory responses; full, partial and empty write strobes
    * - ``top.id.outstanding``
      - 1 to 8 or more reads outstanding on one ID
+
+Code coverage
+=============
+
+``make coverage`` builds every unit and top-level model again with Verilator's ``--coverage-line`` (``KN_COVERAGE=1`` in ``dv/kn_sim.py``, into model folders ending in ``_cov``), runs every test that ``make test`` runs, and has each run write its own ``coverage.dat``. ``scripts/coverage.py`` merges them with ``verilator_coverage`` and counts over the SystemVerilog files under ``rtl/``.
+
+Verilator places one point on each statement block and one on each arm of a decision. A line counts once per file if any point covers it, in any instance and any build, and it is hit if any of those points was reached. A branch is one arm of an ``if``, ``else``, ``else if``, ``case`` item or ``?:`` operator, counted once per source location. An ``if`` without ``else`` has an implicit ``else`` arm, so a condition that is never false shows up as a missed branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - left out of the count
+     - reason
+   * - ``rtl/checkers/``
+     - bound checker modules, which hold assertions and their helpers rather than design logic
+   * - ``rtl/common/kn_ram_1rw.sv``, ``rtl/common/kn_ram_1r1w.sv``
+     - behavioral RAM models for simulation; the ASAP7 build replaces them with the macro tiling
+   * - ``rtl/common/asap7/sim/``
+     - simulation models of the ASAP7 macros
+
+The target fails when lines or branches are below 90%, when pytest fails, when a run left no ``coverage.dat`` (every run leaves a marker in its folder first, so a crashed run is seen), or when a file under ``rtl/`` that holds a module was read by no coverage build. A module of continuous assignments and instances only (``kn_top``, ``kn_dist``) has no point of its own and is listed as such. Its outputs are in ``build/coverage/``: ``report.txt`` and ``report.json`` (per file and total, the exclusions, the runs without data and the test time), ``merged.dat``, ``merged.info`` (lcov format), ``annotated/`` (the sources with their counts) and ``cover_points.yml``, the cocotb-coverage databases of the top-level tests merged. The cover-point percentages are listed in the report but do not decide its result.
 
 Performance
 ===========

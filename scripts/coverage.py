@@ -135,6 +135,17 @@ def tally(merged):
     return lines, arms, kinds, outside
 
 
+def sources_read(files):
+    """Source files of the models that produced the coverage files."""
+    read = set()
+    for model in {data.parent.parent for data in files}:
+        for listing in model.glob("*__verFiles.dat"):
+            for line in listing.read_text().splitlines():
+                if line.startswith("S "):
+                    read.add(line.rsplit('"', 2)[-2])
+    return read
+
+
 def has_module(path):
     return re.search(r"^\s*module\s", path.read_text(), re.M) is not None
 
@@ -171,6 +182,7 @@ def report(build, test_status, test_seconds):
         return write_report(build, {}, {}, {}, [], [], missing, problems, test_seconds, None, 0, 0)
     merged = merge(build, files)
     lines, arms, kinds, outside = tally(merged)
+    read = sources_read(files)
 
     counted, left_out, no_data = {}, [], []
     for path in sorted(RTL.rglob("*.sv")):
@@ -180,7 +192,7 @@ def report(build, test_status, test_seconds):
             left_out.append((relative, reason))
             continue
         if relative not in lines and relative not in arms:
-            no_data.append((relative, has_module(path)))
+            no_data.append((relative, has_module(path) and str(path) not in read))
             continue
         file_lines = lines.get(relative, {})
         file_arms = arms.get(relative, {})
@@ -188,7 +200,7 @@ def report(build, test_status, test_seconds):
                              sum(file_arms.values()), len(file_arms))
     for relative, is_module in no_data:
         if is_module:
-            problems.append(f"{relative}: a module with no coverage data")
+            problems.append(f"{relative}: a module that no coverage build read")
     return write_report(build, counted, kinds, outside, left_out, no_data, missing, problems,
                         test_seconds, *cover_points(build), len(files))
 
@@ -229,9 +241,10 @@ def write_report(build, counted, kinds, outside, left_out, no_data, missing, pro
         out.append(f"  {prefix}: {reason}")
     if no_data:
         out.append("")
-        out.append("Files with no coverage point (packages hold no statements):")
-        for relative, is_module in no_data:
-            out.append(f"  {relative}{' (module: counts as missing data)' if is_module else ''}")
+        out.append("Files with no coverage point (packages, and modules of continuous assignments and")
+        out.append("instances only, which line coverage does not see):")
+        for relative, is_missing in no_data:
+            out.append(f"  {relative}{' (module read by no coverage build: missing data)' if is_missing else ''}")
     if outside:
         out.append("")
         out.append(f"Points outside rtl/ (testbench wrappers), not counted: {len(outside)} files")

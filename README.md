@@ -59,9 +59,9 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
 - Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
 - The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
-- Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
-- The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
-- The coverage target (90% of lines and branches and the test plan's cover points) is not built yet.
+- Verilator lints the shipped builds at the layout size (slang checks the full size). Yosys reads the whole design flattened at the layout size only. At the full size `make elab` reads kn_slice once on its own (57 s of CPU, 0.9 GB peak) and kn_top with its sixteen slices as black boxes (76 s of CPU, 1.2 GB peak), so a combinational loop that runs through a slice's ports is looked for at the layout size only. Read in one piece, the full size holds sixteen flattened slices and ran out of the machine's memory before.
+- The full-size top-level tests (`make test-full`) have not run, so kn_top at 10 ports and 16 slices is linted and elaborated and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. Its Verilator model comes to about 350 MB of C++ in 265 files, because Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 17 MB each, with the slice's inputs folded into per-instance selects of the top's buses) and shares only part of it. Generating the C++ takes 3 to 9 minutes and up to 3.2 GB, and compiling it with 8 jobs on the loaded machine had not finished after two and a half hours (269 of the object files done). Verilator's hierarchical mode would compile kn_slice once, but this version folds every hierarchical block that has parameters back into the top, and kn_slice has four. The full-size tests are not part of CI.
+- `make coverage` has not completed a run. On the loaded machine with 2 workers it had finished 190 of the 271 tests (66 simulation runs with data, most of the top-level tests among them) after 87 minutes, so the time of a whole run, and whether CI stays within 30 minutes with it, is not known. Over those runs rtl/ reached 98.0% of its lines (3,058 of 3,122) and 97.8% of its branches (1,272 of 1,301), with kn_tp_decide (95.5% and 93.6%) the least covered unit; the ASAP7 RAM tiling had no data yet, because its unit tests had not run. The test plan's cover points miss the port and slice bins above the layout size and about half of the burst shapes.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
 - Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
 - The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
@@ -88,15 +88,19 @@ The checks that CI runs are started with one command from the top of the reposit
 make ci
 ```
 
-It runs `lint`, `test`, `elab` and `mutants-ci` in that order and stops at the first failure. `.ci/run` installs the Python packages and system packages that are missing and then runs `make ci`; Verilator 5.052, slang, Yosys with `read_slang` and Verible must already be on PATH.
+It runs `lint`, `test`, `elab`, `formal`, `mutants-ci` and `coverage` in that order and stops at the first failure. `.ci/run` installs the Python packages and system packages that are missing and then runs `make ci`; Verilator 5.052, slang, Yosys with `read_slang` and Verible must already be on PATH.
 
 | target | what it checks |
 | --- | --- |
 | `lint` | Verible format and lint over rtl/, then Verilator `-Wall` and slang on every build listed in the Makefile; waivers are in rtl/lint_waivers.vlt or inline, each with its reason |
-| `test` | every pytest test under dv/, in parallel, from random initial state with assertions on; tests marked xfail are known issues |
-| `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `test` | every pytest test under dv/ except those marked `full`, in parallel, from random initial state with assertions on; the top-level tests run at the layout size; tests marked xfail are known issues |
+| `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net; the whole design is read flattened at the layout size, and at the full size kn_slice is read once on its own and kn_top with the sixteen slices as black boxes |
 | `mutants-ci` | the mutant rows of the units listed in dv/mutants_enabled.txt must each be killed by their test |
+| `coverage` | the tests of `test` again on models built with Verilator line coverage; 90% of the lines and of the branches of rtl/, without the bound checkers and the simulation models; report in build/coverage/report.txt |
+| `test-full` | the top-level tests marked `full` at the full size (10 ports, 16 slices of 2,048 sets), one at a time (`FULL_JOBS=1`); not part of CI |
 | `mutants` | every row of dv/mutants.tsv |
 | `model` | the Murphi models in model/ (not part of CI) |
+
+The tests at each size are listed in *Knighton-LLC verification plan* (doc/verification.rst), section "Sizes". At the layout size CI runs every top-level test; at the full size `make test-full` runs the smoke test of every port to every slice, the first cycle after reset, same-ID bursts over all slices, two slices on one port, 4,500 random bursts, and the read-hit, hit-mix, miss-stream and read-hit latency measurements. `COVERAGE_JOBS` and `FULL_JOBS` set the number of pytest workers of `coverage` and `test-full`.
 
 `make format` rewrites rtl/ in the house format. A single unit's tests can be run with pytest directly, for example `pytest dv/unit/common`; set `KN_BUILD` to keep their Verilator models out of the repository.
