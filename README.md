@@ -61,7 +61,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
 - Verilator lints the shipped builds at the layout size (slang checks the full size). Yosys reads the whole design flattened at the layout size only. At the full size `make elab` reads kn_slice once on its own (57 s of CPU, 0.9 GB peak) and kn_top with its sixteen slices as black boxes (76 s of CPU, 1.2 GB peak), so a combinational loop that runs through a slice's ports is looked for at the layout size only. Read in one piece, the full size holds sixteen flattened slices and ran out of the machine's memory before.
 - The full-size top-level tests (`make test-full`) have not run, so kn_top at 10 ports and 16 slices is linted and elaborated and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. Its Verilator model comes to about 350 MB of C++ in 265 files, because Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 17 MB each, with the slice's inputs folded into per-instance selects of the top's buses) and shares only part of it. Generating the C++ takes 3 to 9 minutes and up to 3.2 GB, and compiling it with 8 jobs on the loaded machine had not finished after two and a half hours (269 of the object files done). Verilator's hierarchical mode would compile kn_slice once, but this version folds every hierarchical block that has parameters back into the top, and kn_slice has four. The full-size tests are not part of CI.
-- `make coverage` has not completed a run. On the loaded machine with 2 workers it had finished 190 of the 271 tests (66 simulation runs with data, most of the top-level tests among them) after 87 minutes, so the time of a whole run, and whether CI stays within 30 minutes with it, is not known. Over those runs rtl/ reached 98.0% of its lines (3,058 of 3,122) and 97.8% of its branches (1,272 of 1,301). The lowest files were the SECDED package, encoder and decoder (0%, 27% and 37% of their lines) and kn_tp_decide (95.5% of lines, 93.6% of branches); the unit tests of the SECDED code and of the ASAP7 RAM tiling had not run yet, and the tiling had no data. The test plan's cover points miss the port and slice bins above the layout size and about half of the burst shapes.
+- `make coverage` has not completed a run. On the loaded machine with 2 workers it had finished 190 of the 271 tests (66 simulation runs with data, every layout-size top-level test among them) after 87 minutes, so the time of a whole run, and whether CI stays within 30 minutes with it, is not known. Over those runs rtl/ reached 98.0% of its lines (3,058 of 3,122) and 97.8% of its branches (1,272 of 1,301). The lowest files were the SECDED package, encoder and decoder (0%, 27% and 37% of their lines) and kn_tp_decide (95.5% of lines, 93.6% of branches); the unit tests of the SECDED code and of the ASAP7 RAM tiling had not run yet, and the tiling had no data. The test plan's cover points miss the port and slice bins above the layout size and about half of the burst shapes.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
 - Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
 - The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
