@@ -7,16 +7,41 @@ from top.runner import figures, run_top
 pytestmark = pytest.mark.top
 
 
-def measure(case):
+def measure(case, config="layout"):
     try:
-        run_top("cocotb_perf", case, "layout")
+        run_top("cocotb_perf", case, config)
     finally:
-        for name, figure in figures(case).items():
+        for name, figure in figures(case, config).items():
             print(f"{name}: {figure['value']} (target {figure['target']})")
 
 
 def test_read_hits():
     measure("read_hits")
+
+
+@pytest.mark.full
+def test_read_hits_full():
+    measure("read_hits", "full")
+
+
+@pytest.mark.full
+def test_hit_mix_strobed_full():
+    measure("hit_mix_strobed", "full")
+
+
+@pytest.mark.full
+def test_miss_stream_clean_full():
+    measure("miss_stream_clean", "full")
+
+
+@pytest.mark.full
+def test_miss_stream_dirty_full():
+    measure("miss_stream_dirty", "full")
+
+
+@pytest.mark.full
+def test_hit_latency_full():
+    measure("hit_latency", "full")
 
 
 def test_hit_mix_strobed():

@@ -50,28 +50,21 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 
 - Read hits reach 0.799 lines per cycle against 0.95 (`test_read_hits`, kept as an expected failure). A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so the four entries of each slice carry about 0.8 lines per cycle. With eight entries the test measured 1.000, but two data-unit tests then failed (a bank queue overflow under a stream of partial writes, and a merge-wait case that no longer fills the FIFO), so the FIFO stays at four until the bank queue throttle is reworked.
 - Clean-victim miss streaming reaches 0.698 and 0.692 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
-- The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. The register block no longer loses an ECC_INJECT write that arrives while a flip is applied: it withdraws the armed request for four cycles first (`inject_during_flip` in dv/unit/csr). That relies on a slice dropping an armed request whose level falls before it is applied, and kn_data does not yet: its armed flag stays set when the request is withdrawn, so a write of ARM 0, or a replacing tag request, still lets the old data flip happen (found by reading kn_data, not by a test).
+- The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. A new ECC_INJECT write in the one or two cycles between a flip and the register block clearing ARM is lost.
 - `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
 - kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
 - A replay-queue entry waiting for an MSHR is woken by fill and retirement events remembered for three cycles, not by a level as *Protocol models* asks; the directed test passes because a retirement follows every fill, but the wake is not a level.
 - The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
-- Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface* (`test_exclusive_read_failed_fill_sets_no_monitor` and `test_exclusive_write_merged_into_failed_fill_clears_nothing`, kept as expected failures).
-- After a double-bit tag error on a pending way whose merged writes came from a core port and an I/O port, the fill completes with every response OKAY, but the next read of the line gets SLVERR and the merged writes are lost (`test_tag_double_pending_then_read`, kept as an expected failure). With all merged writes from the I/O port the way is repaired, as `test_tag_double_pending` shows. The all-feature random test meets the same case in its ECC steps.
-- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. In the layout run, seed 11 went through every phase and failed in its last step, the pending-way tag error above; seed 12 failed at cycle 9,935 on the monitor issue above (an exclusive write after an exclusive read whose fill failed got the fill's SLVERR instead of OKAY); seed 13 stopped at cycle 28,373 on the checker of the power issue below, after WAY_POWER went from 0x0F0F to 0xF0F0. In a local run with the pending-way step left out and the exclusive pairs kept off failing lines, seed 11 passed. The full-size variant has not run.
-- The cover point `top.replay.condition` bin `write_back_buffer_full` is not reached: it counts memory AWs waiting for their W, and the eviction storm, with the memory holding W for 400 cycles, saw at most 3 at once, so the slice does not send AWs that far ahead of W and this observation cannot see the 32-entry buffer fill. It needs another observation.
-- The tag pipe checker's `a_occupancy_matches_tags` fires in slice 1 eight cycles after WAY_POWER goes from 0x7FFE to 0x0F0F under traffic from both ports (`test_power_way_down_up_every_port`, kept as an expected failure).
-- A double-bit tag error in a way that is not pending can be found by more than one lookup: two writes to the set, the second sent after the first one's B, both got SLVERR before the way read as invalid. *Knighton-LLC interface* allows an error to be reported by every access that finds it before it is corrected, so the tests accept this, but it is worth a look.
+- Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface*.
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
 - Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
-- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 and at 4 slots, but at 4 slots only for bursts of one or two line requests (with four-line bursts a 4-slot buffer holds one burst at a time), and with two IDs.
-- Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
-- The full-size top-level tests (`make test-full`) have not run: their Verilator model did not finish building within 50 minutes on the loaded machine, so kn_top at the full size (10 ports, 16 slices) is linted and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. They are not part of CI.
-- Line and branch coverage (the 90% target) is not collected yet. The test plan's cover points are sampled in every top-level test and `python3 dv/top/cover_report.py <build folder>` merges and reports them, but no complete layout run of every top-level test has been merged, so the cover point target has not been measured.
+- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
+- Verilator lints the shipped builds at the layout size (slang checks the full size). Yosys reads the whole design flattened at the layout size only. At the full size `make elab` reads kn_slice once on its own (57 s of CPU, 0.9 GB peak) and kn_top with its sixteen slices as black boxes (76 s of CPU, 1.2 GB peak), so a combinational loop that runs through a slice's ports is looked for at the layout size only. Read in one piece, the full size holds sixteen flattened slices and ran out of the machine's memory before.
+- The full-size top-level tests (`make test-full`) have not run, so kn_top at 10 ports and 16 slices is linted and elaborated and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. Its Verilator model comes to about 350 MB of C++ in 265 files, because Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 17 MB each, with the slice's inputs folded into per-instance selects of the top's buses) and shares only part of it. Generating the C++ takes 3 to 9 minutes and up to 3.2 GB, and compiling it with 8 jobs on the loaded machine had not finished after two and a half hours (269 of the object files done). Verilator's hierarchical mode would compile kn_slice once, but this version folds every hierarchical block that has parameters back into the top, and kn_slice has four. The full-size tests are not part of CI.
+- `make coverage` has not completed a run. On the loaded machine with 2 workers it had finished 190 of the 271 tests (66 simulation runs with data, every layout-size top-level test among them) after 87 minutes, so the time of a whole run, and whether CI stays within 30 minutes with it, is not known. Over those runs rtl/ reached 98.0% of its lines (3,058 of 3,122) and 97.8% of its branches (1,272 of 1,301). The lowest files were the SECDED package, encoder and decoder (0%, 27% and 37% of their lines) and kn_tp_decide (95.5% of lines, 93.6% of branches); the unit tests of the SECDED code and of the ASAP7 RAM tiling had not run yet, and the tiling had no data. The test plan's cover points miss the port and slice bins above the layout size and about half of the burst shapes.
 - Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
-- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off, and the kn_csr layout predates its split into four modules and has not been run again. kn_dist is laid out as its replicated part kn_dist_port (`make pnr UNIT=kn_dist_port`), which has not run yet. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
-- The full-size `make synth` of kn_top has not finished, so there are no full-size figures for the top, and of the units only kn_csr and kn_maint have been synthesized at the full size (`make synth UNIT=<unit> SIZE=full`, in *Synthesis and layout*). With the slice index a port, the slang front end still copied every instance (sixteen kn_slice modules with all their units), and a `make synth` of that spent 61 minutes reading the design. Hierarchical builds now turn on the front end's instance caching, with which the front end reads the full size with kn_slice and each unit once; a full run with it has not been made. Such a run will also stop at the flow's 4,096-bit memory check on kn_mshr's record table (64 x 74 bits, an unpacked array that the front end infers as a memory), the only inferred memory over the limit when the full size is read, unless the table is declared packed or the run is given `SYNTH_MEMORY_MAX_BITS=4736` as the kn_mshr unit build is.
-- `make gls` checks only kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run: the layout-size kn_top synthesis it needs has not been made. Its parts were tried on their own: Verilator with the cell models ran a kn_csr unit test on the kn_csr netlist, and with the RTL kn_top standing in for the netlist, syn/gls_top.py and the generated wrapper passed the smoke test, and the wrapper stops the build at another size.
-- kn_dist is to be laid out as its replicated part kn_dist_port, but one port is 96,077 cells at the layout size (`make synth UNIT=kn_dist_port SIZE=layout kn_dist_port_LISTS=rtl/dist.f HIERARCHICAL_UNITS=kn_dist_port`, worst slack 288 ps), against the 40,000-cell limit. The reorder buffer logic is 27,162 cells, the 64 x 64 atomic result table 22,061 (at exactly 4,096 bits the ASAP7 RAM wrapper keeps it in flops), and the two 4-line response data buffers 21,650. These buffers stay in flops at the depth of the credit loop (*Knighton-LLC microarchitecture*, Networks and credits). At the full size a port has 16 such buffers, so kn_dist would be far larger. The full-size `make synth UNIT=kn_dist` has not been run.
+- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
+- The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
 - kn_mshr synthesizes only with `SYNTH_MEMORY_MAX_BITS=4736`, because its 64-entry record table is an unpacked array that Yosys takes for a memory.
 
 ## Layout
@@ -84,7 +77,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 | formal/ | SymbiYosys proofs |
 | model/ | Murphi models of the line protocol (`make model`) |
 | doc/ | the specification in reStructuredText |
-| syn/ | the ASAP7 flow configuration and constraints, and the gate-level testbenches (`make gls`, `make gls-top`) |
+| syn/ | the ASAP7 flow configuration and constraints |
 | sw/ | the register header |
 
 ## Running the checks
@@ -95,17 +88,19 @@ The checks that CI runs are started with one command from the top of the reposit
 make ci
 ```
 
-It runs `lint`, `test`, `elab` and `mutants-ci` in that order and stops at the first failure. `.ci/run` installs the Python packages and system packages that are missing and then runs `make ci`; Verilator 5.052, slang, Yosys with `read_slang` and Verible must already be on PATH.
+It runs `lint`, `test`, `elab`, `formal`, `mutants-ci` and `coverage` in that order and stops at the first failure. `.ci/run` installs the Python packages and system packages that are missing and then runs `make ci`; Verilator 5.052, slang, Yosys with `read_slang` and Verible must already be on PATH.
 
 | target | what it checks |
 | --- | --- |
 | `lint` | Verible format and lint over rtl/, then Verilator `-Wall` and slang on every build listed in the Makefile; waivers are in rtl/lint_waivers.vlt or inline, each with its reason |
-| `test` | every pytest test under dv/, in parallel, from random initial state with assertions on; tests marked xfail are known issues |
-| `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `test` | every pytest test under dv/ except those marked `full`, in parallel, from random initial state with assertions on; the top-level tests run at the layout size; tests marked xfail are known issues |
+| `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net; the whole design is read flattened at the layout size, and at the full size kn_slice is read once on its own and kn_top with the sixteen slices as black boxes |
 | `mutants-ci` | the mutant rows of the units listed in dv/mutants_enabled.txt must each be killed by their test |
+| `coverage` | the tests of `test` again on models built with Verilator line coverage; 90% of the lines and of the branches of rtl/, without the bound checkers and the simulation models; report in build/coverage/report.txt |
+| `test-full` | the top-level tests marked `full` at the full size (10 ports, 16 slices of 2,048 sets), one at a time (`FULL_JOBS=1`); not part of CI |
 | `mutants` | every row of dv/mutants.tsv |
 | `model` | the Murphi models in model/ (not part of CI) |
 
-`python3 dv/top/cover_report.py <build folder>` merges the cover databases that the top-level tests write under the build folder, lists every cover point with the hits of each bin, and exits non-zero when a bin has no hit.
+The tests at each size are listed in *Knighton-LLC verification plan* (doc/verification.rst), section "Sizes". At the layout size CI runs every top-level test; at the full size `make test-full` runs the smoke test of every port to every slice, the first cycle after reset, same-ID bursts over all slices, two slices on one port, 4,500 random bursts, and the read-hit, hit-mix, miss-stream and read-hit latency measurements. `COVERAGE_JOBS` and `FULL_JOBS` set the number of pytest workers of `coverage` and `test-full`.
 
 `make format` rewrites rtl/ in the house format. A single unit's tests can be run with pytest directly, for example `pytest dv/unit/common`; set `KN_BUILD` to keep their Verilator models out of the repository.
