@@ -89,7 +89,7 @@ First review
    * - 15
      - Port p is answered by slice A (fills) and slice B (hits) at once. B runs out of credits to p while its bank keeps producing lines with nowhere to go.
      - lost data or forbidden stall
-     - Each slice has a response FIFO of four lines and four acknowledgements, reserved in T4, bypassed when empty, and a full FIFO is a replay cause.
+     - Each slice has a response FIFO of eight lines and eight acknowledgements, reserved in T4, bypassed when empty, and a full FIFO is a replay cause.
      - top test ``test_two_slices_one_port``, passes at the layout size; its full-size twin runs in ``make test-full``
    * - 16
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
@@ -164,8 +164,8 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
    * - 2
      - Random read hits to one slice, one offered per cycle. A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so four entries carry at most about 0.8 lines per cycle against the 0.95 target.
      - target miss
-     - Not fixed yet. Eight lines and eight acknowledgements gave 1.000 lines per cycle, but then a stream of partial writes overflowed a bank queue, so the bank queue throttle must be reworked first.
-     - performance test ``test_read_hits``, listed as a known issue at 0.799 lines per cycle
+     - The FIFOs hold eight lines and eight acknowledgements. The free counts shown to the tag pipe are capped by the room left in the fullest bank queue, counting the operations in T4 and T5, so an operation that reserves an entry never overflows a bank queue at any FIFO depth, which the checker asserts.
+     - performance test ``test_read_hits`` (1.000 lines per cycle) and data unit test ``test_rsp_full_merge_wait``, both pass
    * - 3
      - Four MSHRs whose fills fail while ingress takes three cycles to accept each fill-error invalidation. The invalidations were offered lowest index first, so entry 3 waited forever while entries 0 to 2 failed again and again.
      - hang
@@ -194,7 +194,7 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
    * - 7
      - A miss waiting for an MSHR replays in the cycle after the fill that should wake it, and no later event comes, so it waits forever.
      - hang
-     - Every replay-queue wake condition is a level checked each cycle, not an event. The RTL keeps a short history of fills and retirements for each waiting entry, and the retirement that follows every fill wakes the miss.
+     - Waits for an MSHR, a write-back entry or a tracking entry are levels taken from the free counts, and a waiter is woken while the free entries outnumber the older waiters for the resource. The line and set causes are woken by events, and a push takes the events of its own cycle and the two before it, which covers the time since the T2 lookup.
      - pipeline Murphi model (``make model``) and tag-pipe unit test ``mshr_wake_after_fill`` (the miss swept across every offset from the fill), which passes
 
 Decisions
