@@ -197,6 +197,51 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - Every replay-queue wake condition is a level checked each cycle, not an event. The RTL keeps a short history of fills and retirements for each waiting entry, and the retirement that follows every fill wakes the miss.
      - pipeline Murphi model (``make model``) and tag-pipe unit test ``mshr_wake_after_fill`` (the miss swept across every offset from the fill), which passes
 
+Review of the pipelined data path and the table changes
+=======================================================
+
+A third review walked the later changes to *Knighton-LLC microarchitecture* and *Knighton-LLC interface* against the requirements. It covered the bank command stage and the read, modify and write stages of the data unit with their row lock, the eight-entry response and acknowledgement FIFOs with the bank-queue cap, the error and correction FIFO rules with the local correction slot, the replay queue's level wakes, order matrix and new causes, the deferred monitor updates, the hit, miss, byte and regulator RAMs, the way power state and the ECC_INJECT hold. None of the faults below has been fixed in the plan yet. No fault could be shown in the ECC_INJECT hold, the regulator RAM, the byte counter RAMs or the order matrix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 12 26 22
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - 1
+     - WAY_POWER clears bit 3 while way 3 of set s holds dirty line X. The tag pipe counts way 3 as off from the first cycle of the power-down and a lookup blanks an off way, so a read of X that looks up set s before the flush has reached it misses. It allocates X in another way and returns the older bytes from memory, and the flush later writes the dirty copy, so X lives in two ways and the cached copy is stale. The interface specification says the line still hits until the flush reaches its set.
+     - data corruption
+     - Not fixed yet. Count a way as off only from the cycle its RAMs are deselected until its rewrite walk has written the last set, and during the flush only leave it out of the victim candidates.
+     - top test with dirty lines in a way that is powered down, reading and writing those lines while the flush walks, checked against the model and by a memory compare after a clean of all lines
+   * - 2
+     - The MSHR table is full of streaming read misses and six more misses wait in the replay queue. The memory answers a run of these fills with DECERR. Each failed entry counts as free from the moment its fill is accepted, so all six waiters are woken, but a failed entry retires only after its fill-error invalidation has been picked. Each woken miss finds no free MSHR in T3, replays and is ready again about five cycles after its pick, so the six take every pick slot. Ready replays outrank fill-error invalidations, so no invalidation is picked, no entry retires and the slice hangs.
+     - hang
+     - Not fixed yet. Count a filled entry as free for the wake only when its fill is good, and a failed entry only from its retirement.
+     - top test with the MSHR table full, misses waiting and the memory answering DECERR for a run of 64 lines, every request answered and the cycle watchdog quiet
+   * - 3
+     - Eight partial write hits to one row of bank 0 each wait for the row write before them, so bank 0's queue is full and the line count shown to T3 is capped to 0 while the line FIFO holds nothing. A read hit to bank 1 from another port sees no free line in T3 and replays on a full response FIFO. That cause is woken only when an entry is freed, and no line entry is held, so the read stays queued after the writes have drained until some later read of the slice is answered. When no further read comes, its ROB slot never fills and its ARID hangs.
+     - hang
+     - Not fixed yet. Wake the full response FIFO cause as a level, while the capped free count of the kind it needs is positive.
+     - top test with two ports sending partial writes to one line of bank 0 at full rate while other ports read hits in bank 1, then no more traffic, every read answered within the watchdog
+   * - 4
+     - Partial write hits to one row of bank 0 hold all eight acknowledgement entries, reserved in T4, while each waits in the queue for the row write before it. A fill merge walk has answered a read secondary and reaches a write secondary just as the row lock is released. The walk waits for an acknowledgement entry, and because it holds a write that may read the WDB, the partial write at the bank head may not issue. Only those partial writes can free an acknowledgement entry, so the merge and the bank wait for each other for good.
+     - hang
+     - Not fixed yet. Keep one acknowledgement entry that only the fill merge may take, so T3 is shown at most seven. The line side needs no reserve because read hits do not read the WDB.
+     - data unit test with eight partial write hits queued on one locked row while a merge walk of a read and then a write secondary starts, the watchdog quiet, and the same mix at the top level
+   * - 5
+     - Port 0 makes an exclusive read with ARID 1 of line X, which misses, and then one of line Z in the same slice, which hits. Z sets the pair's monitor in T4, and when X's MSHR retires with a good fill its deferred set moves the monitor back to X. An exclusive write of Z with AWID 1, sent after both reads have returned, gets OKAY and writes nothing, and an exclusive write of X would get EXOKAY and be performed, although the last exclusive read of the pair was of Z.
+     - protocol violation
+     - Not fixed yet. Keep the pair of each deferred set in flops, and replay an exclusive read or write of a pair that has a deferred set pending in the slice until that MSHR retires.
+     - top test with exclusive reads of a missing line and then of a hitting line in the same slice on one ID, followed by exclusive writes of each, checked against the model
+   * - 6
+     - After reset the hit and miss count RAM of a slice and its status copy hold whatever their cells came up with, because initialization writes only the tag entries and the partition table copy. A read of MON_HITS or MON_MISSES for a partition with no traffic since reset returns that value instead of 0, and every later count is added to it.
+     - wrong register value
+     - Not fixed yet. Write every row of both copies to zero during initialization, within the 64 cycles that the partition table already takes, or mark unwritten rows in flops as ``kn_mem`` does for the byte counters.
+     - reset test from random initial state that reads MON_HITS and MON_MISSES of every partition before any traffic and again after a short stream, checked against the model
+
 Decisions
 =========
 
