@@ -241,6 +241,11 @@ A third review walked the later changes to *Knighton-LLC microarchitecture* and 
      - wrong register value
      - Not fixed yet. Write every row of both copies to zero during initialization, within the 64 cycles that the partition table already takes, or mark unwritten rows in flops as ``kn_mem`` does for the byte counters.
      - reset test from random initial state that reads MON_HITS and MON_MISSES of every partition before any traffic and again after a short stream, checked against the model
+   * - 7
+     - Port 1 holds a monitor on line X, X is evicted, and a partial write from port 2 misses on X and allocates an MSHR with a deferred clear. The MSHR retires with a good fill in cycle r and the clear is made in the T4 slot of cycle r + 1. An exclusive write of X from port 1, picked in cycle r - 1, looks up the monitors in T2 in cycle r + 1 before the clear is written and finds X no longer pending. In cycle r + 2 its T3 check is corrected against the operations in T4 and T5, and neither of them is the deferred update, so the write gets EXOKAY and is performed after a write from another port, where the specification requires it to fail. A deferred set leaves the same one-cycle hole and makes an exclusive write fail that should succeed.
+     - protocol violation
+     - Not fixed yet. Carry the deferred update into the T5 stage of cycle r + 2 as well, so that the T3 correction against T5 sees it like any T5 update.
+     - top test with an exclusive write from one port to a line whose MSHR holds another port's merged write, its arrival swept across the retirement cycle while bank traffic delays the fill write, checked against the model
 
 Decisions
 =========
