@@ -200,7 +200,7 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
 Review of the pipelined data path and the table changes
 =======================================================
 
-A third review walked the later changes to *Knighton-LLC microarchitecture* and *Knighton-LLC interface* against the requirements. It covered the bank command stage and the read, modify and write stages of the data unit with their row lock, the eight-entry response and acknowledgement FIFOs with the bank-queue cap, the error and correction FIFO rules with the local correction slot, the replay queue's level wakes, order matrix and new causes, the deferred monitor updates, the hit, miss, byte and regulator RAMs, the way power state and the ECC_INJECT hold. None of the faults below has been fixed in the plan yet. No fault could be shown in the ECC_INJECT hold, the regulator RAM, the byte counter RAMs or the order matrix.
+A third review walked the later changes to *Knighton-LLC microarchitecture* and *Knighton-LLC interface* against the requirements. It covered the bank command stage and the read, modify and write stages of the data unit with their row lock, the eight-entry response and acknowledgement FIFOs with the bank-queue cap, the error and correction FIFO rules with the local correction slot, the replay queue's level wakes, order matrix and new causes, the deferred monitor updates, the hit, miss, byte and regulator RAMs, the way power state and the ECC_INJECT hold. Findings 1 and 6 describe the plan text, not the RTL, which already behaves as the fix asks; the plan now says so. The others are not fixed yet and stand in the known-issues list of the README. No fault could be shown in the ECC_INJECT hold, the regulator RAM, the byte counter RAMs or the order matrix.
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +214,7 @@ A third review walked the later changes to *Knighton-LLC microarchitecture* and 
    * - 1
      - WAY_POWER clears bit 3 while way 3 of set s holds dirty line X. The tag pipe counts way 3 as off from the first cycle of the power-down and a lookup blanks an off way, so a read of X that looks up set s before the flush has reached it misses. It allocates X in another way and returns the older bytes from memory, and the flush later writes the dirty copy, so X lives in two ways and the cached copy is stale. The interface specification says the line still hits until the flush reaches its set.
      - data corruption
-     - Not fixed yet. Count a way as off only from the cycle its RAMs are deselected until its rewrite walk has written the last set, and during the flush only leave it out of the victim candidates.
+     - The RTL already does this. ``kn_maint`` raises the way's power-down only after the flush and its B responses, and the tag pipe counts the way as off from then until its rewrite walk has written the last set. During the flush the way only leaves the allocation mask. The plan text was loose and now says so.
      - top test with dirty lines in a way that is powered down, reading and writing those lines while the flush walks, checked against the model and by a memory compare after a clean of all lines
    * - 2
      - The MSHR table is full of streaming read misses and six more misses wait in the replay queue. The memory answers a run of these fills with DECERR. Each failed entry counts as free from the moment its fill is accepted, so all six waiters are woken, but a failed entry retires only after its fill-error invalidation has been picked. Each woken miss finds no free MSHR in T3, replays and is ready again about five cycles after its pick, so the six take every pick slot. Ready replays outrank fill-error invalidations, so no invalidation is picked, no entry retires and the slice hangs.
@@ -239,7 +239,7 @@ A third review walked the later changes to *Knighton-LLC microarchitecture* and 
    * - 6
      - After reset the hit and miss count RAM of a slice and its status copy hold whatever their cells came up with, because initialization writes only the tag entries and the partition table copy. A read of MON_HITS or MON_MISSES for a partition with no traffic since reset returns that value instead of 0, and every later count is added to it.
      - wrong register value
-     - Not fixed yet. Write every row of both copies to zero during initialization, within the 64 cycles that the partition table already takes, or mark unwritten rows in flops as ``kn_mem`` does for the byte counters.
+     - The RTL already does this. ``kn_repl`` writes every row of both copies to zero in the first 64 cycles after reset, within the tag initialization. The plan text did not say so and now does.
      - reset test from random initial state that reads MON_HITS and MON_MISSES of every partition before any traffic and again after a short stream, checked against the model
    * - 7
      - Port 1 holds a monitor on line X, X is evicted, and a partial write from port 2 misses on X and allocates an MSHR with a deferred clear. The MSHR retires with a good fill in cycle r and the clear is made in the T4 slot of cycle r + 1. An exclusive write of X from port 1, picked in cycle r - 1, looks up the monitors in T2 in cycle r + 1 before the clear is written and finds X no longer pending. In cycle r + 2 its T3 check is corrected against the operations in T4 and T5, and neither of them is the deferred update, so the write gets EXOKAY and is performed after a write from another port, where the specification requires it to fail. A deferred set leaves the same one-cycle hole and makes an exclusive write fail that should succeed.
