@@ -18,13 +18,14 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; top-level tests pass at the layout size (2 ports, 2 slices) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices); the full size is linted, elaborated and has run the smoke test once (see known issues) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
-| 5-stage tag pipeline, replay queue with age order, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
+| 5-stage tag pipeline, replay queue with an order matrix and level wakes, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
+| four data banks with a registered bank command stage, read-modify-write row locks, 8-entry response FIFOs | built and tested |
 | 64 partitions with way masks, capacity and stash quotas, occupancy and hit/miss counters, token-bucket regulators | built and tested |
-| I/O stashing, far atomics (10 operations on 32 and 64 bits), 64 exclusive monitors per slice | built and tested |
+| I/O stashing, far atomics (10 operations on 32 and 64 bits), 64 exclusive monitors per slice, set and cleared at the fill for misses | built and tested |
 | SECDED on tags and data granules, error injection, error log, scrubber | built and tested |
-| clean and invalidate by range, partition or all, way power-down | built and tested |
+| clean and invalidate by range, partition or all, way power-down and power-up | built and tested |
 
 The test command is `make ci`, which `.ci/run` calls after installing what it needs (section "Running the checks"). All Python packages the requirements name were served by PyPI at the versions they give.
 
@@ -48,24 +49,24 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
-- Read hits reach 0.799 lines per cycle against 0.95 (`test_read_hits`, kept as an expected failure). A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so the four entries of each slice carry about 0.8 lines per cycle. With eight entries the test measured 1.000, but two data-unit tests then failed (a bank queue overflow under a stream of partial writes, and a merge-wait case that no longer fills the FIFO), so the FIFO stays at four until the bank queue throttle is reworked.
-- Clean-victim miss streaming reaches 0.698 and 0.692 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
-- The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. A new ECC_INJECT write in the one or two cycles between a flip and the register block clearing ARM is lost.
-- `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
-- kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
-- A replay-queue entry waiting for an MSHR is woken by fill and retirement events remembered for three cycles, not by a level as *Protocol models* asks; the directed test passes because a retirement follows every fill, but the wake is not a level.
-- The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
-- Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface*.
-- Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
-- Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
-- The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 slots and bounded to 10 cycles at 4.
-- Verilator lints the shipped builds at the layout size (slang checks the full size). Yosys reads the whole design flattened at the layout size only. At the full size `make elab` reads kn_slice once on its own (57 s of CPU, 0.9 GB peak) and kn_top with its sixteen slices as black boxes (76 s of CPU, 1.2 GB peak), so a combinational loop that runs through a slice's ports is looked for at the layout size only. Read in one piece, the full size holds sixteen flattened slices and ran out of the machine's memory before.
-- The full-size top-level tests (`make test-full`) have not run, so kn_top at 10 ports and 16 slices is linted and elaborated and its distribution unit is tested at that size, but the whole top has only been simulated at the layout size. Its Verilator model comes to about 350 MB of C++ in 265 files, because Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 17 MB each, with the slice's inputs folded into per-instance selects of the top's buses) and shares only part of it. Generating the C++ takes 3 to 9 minutes and up to 3.2 GB, and compiling it with 8 jobs on the loaded machine had not finished after two and a half hours (269 of the object files done). Verilator's hierarchical mode would compile kn_slice once, but this version folds every hierarchical block that has parameters back into the top, and kn_slice has four. The full-size tests are not part of CI.
-- `make coverage` has not completed a run. On the loaded machine with 2 workers it had finished 190 of the 271 tests (66 simulation runs with data, every layout-size top-level test among them) after 87 minutes, so the time of a whole run, and whether CI stays within 30 minutes with it, is not known. Over those runs rtl/ reached 98.0% of its lines (3,058 of 3,122) and 97.8% of its branches (1,272 of 1,301). The lowest files were the SECDED package, encoder and decoder (0%, 27% and 37% of their lines) and kn_tp_decide (95.5% of lines, 93.6% of branches); the unit tests of the SECDED code and of the ASAP7 RAM tiling had not run yet, and the tiling had no data. The test plan's cover points miss the port and slice bins above the layout size and about half of the burst shapes.
-- Timing after synthesis at the slow corner misses 2.35 ns in two units (`make synth UNIT=<unit> SIZE=layout`): kn_data by 1,864 ps, because the tag pipe's T5 issue and the fill merge drive the bank macros through the bank arbitration without a register, and kn_tagpipe by 68 ps, on the path from the way power-down mask through victim choice into the T3 decision. Neither is pipelined yet. Details are in *Synthesis and layout* (doc/physical.rst).
-- Six of the eight units of the layout build exceed the 40,000 cells that one layout run can take, so `make pnr` refuses them; only kn_maint and kn_csr are laid out and signed off. The largest contributors are tables held in flops (per-partition counters and the partition table in kn_tagpipe, the tracked write addresses held twice in kn_mem, the response buffers and atomic results in kn_dist).
-- The full-size `make synth` of kn_top did not finish (stopped after 85 minutes in Yosys's early passes). SLICE_IDX is a parameter of kn_slice, so the full size has sixteen different slice modules instead of one.
-- kn_mshr synthesizes only with `SYNTH_MEMORY_MAX_BITS=4736`, because its 64-entry record table is an unpacked array that Yosys takes for a memory.
+- Area: five units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (161,684 cells before the hit and miss counts moved to a RAM), kn_mshr (101,894), kn_mem (89,135), kn_data (185,751 before its bank command stage, not measured since) and kn_dist, which is to be laid out as its replicated part kn_dist_port (96,077 cells for one port). Only kn_csr (before its split into four modules) and kn_maint are laid out and signed off; kn_ingress is now 39,715 cells and has not been laid out. The largest remaining contributors are the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr, the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro), the reorder-buffer logic and the per-slice response buffers of kn_dist_port, which stay in flops at the depth of the credit loop.
+- kn_dist at the full size holds sixteen 4-line response buffers per port, about 270,000 cells per port and some 2.7 million in all by an estimate from the layout-size figures (not measured). Sharing one buffer RAM per port across the slices needs a change of the network architecture.
+- The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
+- Timing after synthesis at the slow corner: kn_data with its bank command stage and kn_tagpipe after all of today's changes have not been synthesized (`make synth UNIT=kn_data SIZE=layout`, `make synth UNIT=kn_tagpipe SIZE=layout`). Before the bank command stage kn_data missed 2.35 ns by 1,864 ps; kn_tagpipe with the T2 victim candidates met it with 267 ps. Two paths between units (the T5 issue into the bank command registers, and the T4 reservation into the WDB read through the merge pop) are timed only in a kn_top synthesis.
+- The full-size `make synth` of kn_top has not finished: a run with the front end's instance caching (kn_slice and each unit read once) was started but did not end within the working time. Of the units only kn_csr and kn_maint have been synthesized at the full size.
+- `make gls` checks kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run, because the layout-size kn_top synthesis it needs has not been made.
+- The full-size top-level tests (`make test-full`) are not part of CI. Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 350 MB of C++ in 265 files); the model built once in about two and a half hours on the loaded machine, from the RTL before today's unit changes, and ran the full-size smoke test (see the result below). Verilator's hierarchical mode would compile kn_slice once, but this version folds a hierarchical block with parameters back into the top, and kn_slice has four.
+- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. Seed 11 ended on the pending-way tag error below, seed 12 on the monitor of an exclusive read whose fill failed (since fixed), seed 13 on the occupancy checker after a WAY_POWER change (below). The full-size variant has not run.
+- After a double-bit tag error on a pending way whose merged writes came from a core port and an I/O port, the fill completes with every response OKAY, but the next read of the line gets SLVERR and the merged writes are lost (`test_tag_double_pending_then_read`, kept as an expected failure).
+- The tag pipe checker's `a_occupancy_matches_tags` fires eight cycles after WAY_POWER goes from 0x7FFE to 0x0F0F under traffic from both ports (`test_power_way_down_up_every_port`, kept as an expected failure).
+- Faults found by the review of today's changes (*Design review*, third table) and not fixed yet: a run of failed fills with the MSHR table full can starve the fill-error invalidations behind woken replays (hang); a read hit can replay on a response FIFO whose free count is capped by another bank's queue and wait for a freeing event that never comes (hang); partial write hits on one locked row can hold every acknowledgement entry while a merge walk waits for one (hang); a deferred exclusive set of an older miss can overwrite a later set of the same pair by a hit; an operation whose T2 monitor lookup falls in the cycle of a deferred monitor update is not corrected against it. None has a test yet.
+- The tag pipe still compares 12-bit ages when it picks the oldest waiter for a freed resource and in its T3 order corrections. After a wait of more than 2,047 picks a freed resource can go to a younger waiter, and an operation can replay once more than needed. Same-line order is kept by the replay queue, which compares no ages.
+- Replay waits for a line or a set (a full or closed secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock) and for a full response FIFO are still woken by events, with a window of the push cycle and the two before it; only the waits for an MSHR, a write-back entry or a tracking entry are levels. A level for the others needs per-entry status that the tag pipe's ports do not carry.
+- The MSHR retirement proof assumes that ingress accepts a fill-error invalidation within 2 cycles. The slice gives it no bound (ready replays and the data unit's empty-slot requests go first), and the slice checker `kn_slice_chk` checks 16 cycles in simulation. The commit latency the proof assumes is now the slice's own (4 cycles).
+- The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs (with four-line bursts a 4-slot buffer holds one burst at a time).
+- Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives: every read of the flop is gated by the entry's valid bit, and eqy gave no result in 15 minutes, so kn_mshr and kn_mem are not yet in `make mutants-ci`.
+- Cover points: the bin `write_back_buffer_full` of `top.replay.condition` is not reached, because the memory AWs that the monitor counts do not run far enough ahead of their W beats to show the 32-entry buffer full. The cover-point target counts only tests that pass, and the all-feature random test, which reaches most bins, is an expected failure, so the target is not met.
+- A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid. *Knighton-LLC interface* allows this.
 
 ## Layout
 
