@@ -303,11 +303,14 @@ package kn_pkg;
   // A T5 issue to kn_data. victim asks for a victim read of the row into
   // write-back entry wb_idx before the operation itself (allocating
   // full-line writes over a dirty line). ack_late sends the write
-  // acknowledgement after the ECC check of the RMW read.
+  // acknowledgement after the ECC check of the RMW read. line is the line
+  // that the way holds when its row is read, which for a victim or clean
+  // read is the victim's line, and goes into the row's error records.
   typedef struct packed {
     kn_dop_e                 dop;
     logic [KN_SET_W_MAX-1:0] set;
     logic [KN_WAY_W-1:0]     way;
+    logic [KN_LINE_W-1:0]    line;
     logic [KN_PORT_W-1:0]    port;
     logic [KN_RSP_TAG_W-1:0] tag;
     logic                    excl_ok;

@@ -209,7 +209,7 @@ module kn_data_read
     err_event.kind = rd_any_double ? KN_ERR_DATA_UE : KN_ERR_DATA_CE;
     err_event.set = rd_i.op.set;
     err_event.way = rd_i.op.way;
-    err_event.line = '0;
+    err_event.line = rd_i.op.line;
     err_event.granule = rd_any_double ? lowest(rd_double) : lowest(rd_single);
     err_event.scrub = (rd_i.dop == KN_DOP_SCRUB);
     err_event.resp = rd_any_double ? KN_RESP_SLVERR : KN_RESP_OKAY;

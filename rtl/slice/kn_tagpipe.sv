@@ -830,6 +830,7 @@ module kn_tagpipe
       .rst_ni                (rst_ni),
       .op_t4_i               (t4_op_q),
       .dec_t4_i              (dec_t4_q),
+      .entry_t4_i            (entry_t4_q),
       .mshr_alloc_t4_o       (tagpipe_mshr_alloc_t4_o),
       .mshr_alloc_info_t4_o  (tagpipe_mshr_alloc_info_t4_o),
       .mshr_append_t4_o      (tagpipe_mshr_append_t4_o),

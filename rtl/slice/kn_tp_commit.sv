@@ -6,7 +6,8 @@ module kn_tp_commit
   import kn_tagpipe_pkg::*;
 #(
     parameter int unsigned NUM_SETS = KN_NUM_SETS,
-    localparam int unsigned SET_W = $clog2(NUM_SETS)
+    localparam int unsigned SET_W = $clog2(NUM_SETS),
+    localparam int unsigned TAG_W = KN_LINE_W - SET_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,8 +15,9 @@ module kn_tp_commit
     // Operation and its record in T4, of which only the fields that leave
     // the pipe are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input kn_pipe_op_t op_t4_i,
-    input kn_tp_dec_t  dec_t4_i,
+    input kn_pipe_op_t                op_t4_i,
+    input kn_tp_dec_t                 dec_t4_i,
+    input kn_tp_entry_t [KN_WAYS-1:0] entry_t4_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // MSHR
@@ -117,6 +119,22 @@ module kn_tp_commit
   assign maint_commit_o = dec_t4_i.maint_commit;
   assign maint_replay_o = dec_t4_i.maint_replay;
 
+  // Line held by the way the data operation reads. A victim or clean read
+  // takes the victim's line from the memory write, which never carries a
+  // write's own line then because a write only evicts clean lines. Scrubs
+  // and corrections name set and way only, so their line is the way's tag.
+  logic [KN_LINE_W-1:0] data_line_t4;
+
+  always_comb begin
+    if (dec_t4_i.victim) begin
+      data_line_t4 = dec_t4_i.mem_line;
+    end else if (op_t4_i.by_way) begin
+      data_line_t4 = {entry_t4_i[dec_t4_i.way].tag[TAG_W-1:0], set_t4};
+    end else begin
+      data_line_t4 = op_t4_i.line;
+    end
+  end
+
   // T5: issue to the data banks
   kn_data_op_t data_op_t5_q;
   logic data_valid_t5_q;
@@ -134,6 +152,7 @@ module kn_tp_commit
         dop: dec_t4_i.dop,
         set: KN_SET_W_MAX'(set_t4),
         way: dec_t4_i.way,
+        line: data_line_t4,
         port: op_t4_i.port,
         tag: op_t4_i.tag,
         excl_ok: dec_t4_i.excl_ok,

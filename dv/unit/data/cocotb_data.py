@@ -1035,8 +1035,7 @@ async def test_err_granule_rule(dut):
 @cocotb.test()
 async def test_err_record_line(dut):
     """A data error record carries the line address of the row, which the
-    tag pipe has to pass with the operation. Expected to fail until the T5
-    operation carries its line."""
+    tag pipe passes with the operation."""
     tb = DataTb(dut, 15)
     await tb.start()
     s, w = 7, 2

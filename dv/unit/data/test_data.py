@@ -15,13 +15,7 @@ TESTS = ["test_hits", "test_partial_writes", "test_atomics", "test_rmw_lock_vict
          "test_error_burst_backpressure"]
 
 
-LINE_ISSUE = pytest.mark.xfail(
-    reason="known issue: the T5 operation carries no line address, so data error records show line 0",
-    strict=False)
-
-
-@pytest.mark.parametrize("testcase", [pytest.param(t, marks=LINE_ISSUE) if t == "test_err_record_line" else t
-                                      for t in TESTS])
+@pytest.mark.parametrize("testcase", TESTS)
 def test_data(testcase):
     kn_sim.run(
         "kn_data",

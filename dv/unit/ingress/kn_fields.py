@@ -61,8 +61,9 @@ PIPE_OP = Record("kn_pipe_op_t", [
     ("part", PART_W), ("hint", 2), ("stash", 1), ("excl", 1), ("full_line", 1), ("wdb_idx", WDB_W),
     ("amo", AMO), ("by_way", 1), ("way", WAY_W), ("mshr", MSHR_W), ("age", AGE_W), ("replayed", 1)])
 DATA_OP = Record("kn_data_op_t", [
-    ("dop", 4), ("set", SET_W_MAX), ("way", WAY_W), ("port", PORT_W), ("tag", ROB_W), ("excl_ok", 1),
-    ("victim", 1), ("wb_idx", WB_W), ("wdb_idx", WDB_W), ("amo", AMO), ("ack_late", 1), ("fix_tag", 1)])
+    ("dop", 4), ("set", SET_W_MAX), ("way", WAY_W), ("line", LINE_W), ("port", PORT_W), ("tag", ROB_W),
+    ("excl_ok", 1), ("victim", 1), ("wb_idx", WB_W), ("wdb_idx", WDB_W), ("amo", AMO), ("ack_late", 1),
+    ("fix_tag", 1)])
 MSHR_INFO = Record("kn_mshr_info_t", [
     ("line", LINE_W), ("way", WAY_W), ("no_alloc", 1), ("part", PART_W), ("count", 4),
     ("wr_reserved", 1), ("wr_wb_idx", WB_W), ("wr_trk_idx", 6)])

@@ -14,8 +14,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from tagpipe_ref import Reference, WAYS
-from tagpipe_types import (ACK, CAUSES, DOP_NAMES, ERR, INJECT, MEM_ALLOC, MSHR_ALLOC, OPS, PART_CFG,
-                           PIPE_OP, STAT_REQ)
+from tagpipe_types import (ACK, CAUSES, DATA_OP, DOP_NAMES, ERR, INJECT, MEM_ALLOC, MSHR_ALLOC, OPS,
+                           PART_CFG, PIPE_OP, STAT_REQ)
 
 # Events become visible to a T4 decision three cycles after the cycle in which
 # they happen (T2 lookup one cycle later, T4 two cycles after that)
@@ -74,6 +74,7 @@ class Env:
         self.err_ready = 1
         self.inject_kind = None
         self.inject_release = False
+        self.t5_line = None
         self.stat_result = None
         self.max_sec = 0
         self.trace = []
@@ -270,6 +271,20 @@ class Env:
         dut.data_tagpipe_ack_free_i.value = self.rsp_cap - len(self.ack_out)
         dut.data_tagpipe_merge_wait_i.value = self.merge_wait
 
+    def check_t5(self):
+        """The data operation of last cycle's commit carries the line its way holds."""
+        if self.t5_line is None:
+            return
+        age, line = self.t5_line
+        self.t5_line = None
+        dut = self.dut
+        if not bits(dut.tagpipe_data_valid_t5_o.value):
+            self.fail(f"age {age}: no data operation in T5")
+            return
+        got = DATA_OP.unpack(dut.tagpipe_data_op_t5_o.value)["line"]
+        if got != line:
+            self.fail(f"age {age}: data operation line {got:#x}, expected {line:#x}")
+
     def observe_t4(self):
         dut = self.dut
         if not bits(dut.dbg_t4_valid_o.value):
@@ -307,6 +322,11 @@ class Env:
         if not self.match(expected, observed):
             self.fail(f"cycle {self.cycle} age {age} op {op['op']} line {op['line']:#x}: expected {expected}, "
                       f"observed {observed}")
+        if observed["dop"] is not None:
+            if "data_line" in expected:
+                self.t5_line = (age, expected["data_line"])
+            else:
+                self.fail(f"age {age}: the reference names no line for data operation {observed['dop']}")
         observed["monitor_set"] = expected.get("monitor_set")
         observed["monitor_clear"] = expected.get("monitor_clear")
         self.apply_commit(op, observed)
@@ -509,6 +529,7 @@ class Env:
         dut = self.dut
         self.apply_delayed()
         self.answer_t2()
+        self.check_t5()
         self.observe_t4()
         self.events()
         self.pick()

@@ -149,6 +149,7 @@ class Reference:
             if kind == OPS["READ"]:
                 exp["rsp"] = True
                 exp["dop"] = ("READ", None)
+                exp["data_line"] = line
             else:
                 exp["ack"] = RESP["SLVERR"]
                 exp["wdb_free"] = True
@@ -163,6 +164,7 @@ class Reference:
             if way is None or entries[way] is None or (op["by_way"] and way in pending):
                 return exp
             entry = entries[way]
+            exp["data_line"] = (entry.tag << self.set_w) | set_
             if kind == OPS["SCRUB"]:
                 exp["dop"] = ("SCRUB", way)
                 return exp
@@ -210,6 +212,7 @@ class Reference:
 
         if hit_way is not None:
             entry = entries[hit_way]
+            exp["data_line"] = line
             if not no_alloc_hint:
                 self.rrip[set_][hit_way] = 0
             if read:
@@ -250,8 +253,11 @@ class Reference:
         if choice == "alloc":
             victim = entries[way]
             dirty_victim = victim is not None and victim.dirty
+            # a victim read comes first and its records name the victim
+            exp["data_line"] = line
             if dirty_victim:
                 exp["mem_line"] = (victim.tag << self.set_w) | set_
+                exp["data_line"] = exp["mem_line"]
             entries[way] = Line(tag, part, dirty=write or atomic, stash=stash)
             self.rrip[set_][way] = {HINT["RETAIN"]: 0, HINT["STREAM"]: 3}.get(op["hint"], 2)
             if write and op["full_line"]:
@@ -267,10 +273,12 @@ class Reference:
             victim = entries[way]
             if victim.dirty:
                 exp["mem_line"] = (victim.tag << self.set_w) | set_
+                exp["data_line"] = exp["mem_line"]
                 exp["dop"] = ("VICTIM", way)
             entries[way] = None
         if write:
             exp["mem_line"] = line
+            exp["data_line"] = line
             exp["ack"] = RESP["EXOKAY"] if op["excl"] else RESP["OKAY"]
             exp["dop"] = ("WRITE_AROUND", None)
         else:

@@ -45,8 +45,8 @@ MSHR_ALLOC = Record([("line", LINE_W), ("way", 4), ("no_alloc", 1), ("part", 6),
 SEC = Record([("op", 4), ("port", 4), ("axi_id", 8), ("tag", 7), ("excl", 1), ("has_wdb", 1), ("wdb_idx", 5)] + AMO)
 MEM_ALLOC = Record([("line", LINE_W), ("part", 6), ("wb_idx", 5), ("trk_idx", 6)])
 ACK = Record([("port", 4), ("idx", 6), ("resp", 2), ("amo_data", 64)])
-DATA_OP = Record([("dop", 4), ("set", 11), ("way", 4), ("port", 4), ("tag", 7), ("excl_ok", 1), ("victim", 1),
-                  ("wb_idx", 5), ("wdb_idx", 5)] + AMO + [("ack_late", 1), ("fix_tag", 1)])
+DATA_OP = Record([("dop", 4), ("set", 11), ("way", 4), ("line", LINE_W), ("port", 4), ("tag", 7), ("excl_ok", 1),
+                  ("victim", 1), ("wb_idx", 5), ("wdb_idx", 5)] + AMO + [("ack_late", 1), ("fix_tag", 1)])
 PART_CFG = Record([("way_mask", 16), ("quota", 16), ("stash_quota", 16), ("reg_en", 1), ("rate", 12),
                    ("burst", 12)])
 INJECT = Record([("tag", 1), ("double_bit", 1), ("bit0", 10), ("bit1", 10)])

@@ -61,7 +61,6 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The cover point `top.replay.condition` bin `write_back_buffer_full` is not reached: it counts memory AWs waiting for their W, and the eviction storm, with the memory holding W for 400 cycles, saw at most 3 at once, so the slice does not send AWs that far ahead of W and this observation cannot see the 32-entry buffer fill. It needs another observation.
 - The tag pipe checker's `a_occupancy_matches_tags` fires in slice 1 eight cycles after WAY_POWER goes from 0x7FFE to 0x0F0F under traffic from both ports (`test_power_way_down_up_every_port`, kept as an expected failure).
 - A double-bit tag error in a way that is not pending can be found by more than one lookup: two writes to the set, the second sent after the first one's B, both got SLVERR before the way read as invalid. *Knighton-LLC interface* allows an error to be reported by every access that finds it before it is corrected, so the tests accept this, but it is worth a look.
-- Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
 - Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
 - The MSHR retirement proof holds under its stated harness assumptions (an invalidation accepted within 2 cycles and committed in 1), not at the slice's own latencies. The reorder-buffer order proof is unbounded at 2 and at 4 slots, but at 4 slots only for bursts of one or two line requests (with four-line bursts a 4-slot buffer holds one burst at a time), and with two IDs.
 - Verilator lints the shipped builds at the layout size (slang checks the full size), and Yosys elaborates the whole design at the layout size only: at the full size it ran out of the machine's memory after 15 minutes.
