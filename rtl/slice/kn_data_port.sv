@@ -94,7 +94,8 @@ module kn_data_port
   assign inject_apply = inject_rmw || inject_full || inject_fill;
 
   // The CSR holds its request until it has seen the done pulse, so a flip
-  // already applied must not arm again from that same request
+  // already applied must not arm again from that same request. A request
+  // that falls before its flip is dropped, so that the CSR can replace it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_armed_q <= 1'b0;
@@ -103,7 +104,7 @@ module kn_data_port
     end else begin
       inject_done_q  <= inject_apply;
       inject_taken_q <= csr_inject_i && (inject_taken_q || inject_apply);
-      if (inject_apply) begin
+      if (inject_apply || !csr_inject_i) begin
         inject_armed_q <= 1'b0;
       end else if (csr_inject_i && !csr_inject_cfg_i.tag && !inject_taken_q) begin
         inject_armed_q <= 1'b1;

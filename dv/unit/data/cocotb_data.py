@@ -283,20 +283,18 @@ class DataTb:
         self.held_returns = [x for x in self.held_returns if x[0] != port]
 
     async def inject(self, bit0, bit1=None):
+        """Request a flip as the CSR does: held until the done pulse is seen."""
         dut = self.dut
         await RisingEdge(dut.clk_i)
         dut.csr_inject_i.value = 1
         dut.csr_inject_cfg_i.value = INJECT.pack(tag=0, double_bit=int(bit1 is not None), bit0=bit0,
                                                  bit1=bit1 or 0)
+        cocotb.start_soon(self._inject_release())
         await RisingEdge(dut.clk_i)
-        dut.csr_inject_i.value = 0
         self.model.inject = [bit0] + ([bit1] if bit1 is not None else [])
 
     async def inject_held(self, bit0, bit1=None):
-        """Request a flip as the CSR does: held until the done pulse is seen."""
         await self.inject(bit0, bit1)
-        self.dut.csr_inject_i.value = 1
-        cocotb.start_soon(self._inject_release())
 
     async def _inject_release(self):
         dut = self.dut
@@ -1030,6 +1028,55 @@ async def test_err_granule_rule(dut):
     await tb.drain()
     (_, ev), = tb.errs
     assert ev["kind"] == ERR_DATA_CE and ev["granule"] == min(tb.model.failing_granules(s, w)[0])
+
+
+@cocotb.test()
+async def test_inject_withdrawn(dut):
+    """A request withdrawn before any row write flips nothing, nor does a tag
+    request that replaces it; the data request after them flips exactly one
+    write."""
+    tb = DataTb(dut, 23)
+    await tb.start()
+    rows_written = [(2, 1), (6, 5), (9, 14), (13, 8)]
+    for target_tag in (0, 1):
+        await FallingEdge(dut.clk_i)
+        dut.csr_inject_i.value = 1
+        dut.csr_inject_cfg_i.value = INJECT.pack(tag=0, double_bit=0, bit0=3 * 64 + 9, bit1=0)
+        await tb.idle(3)
+        await FallingEdge(dut.clk_i)
+        dut.csr_inject_i.value = 0
+        await tb.idle(4)
+        if target_tag:
+            # the replacing request names the tag array and stays up
+            await FallingEdge(dut.clk_i)
+            dut.csr_inject_i.value = 1
+            dut.csr_inject_cfg_i.value = INJECT.pack(tag=1, double_bit=0, bit0=4, bit1=0)
+        for s, w in rows_written:
+            tb.write_full(s, w, tb.rng.getrandbits(512))
+        await tb.drain()
+        await FallingEdge(dut.clk_i)
+        dut.csr_inject_i.value = 0
+        assert tb.inject_done == 0, f"a withdrawn request flipped {tb.inject_done} row writes"
+        for k, (s, w) in enumerate(rows_written):
+            tb.read(s, w, tag=4 * target_tag + k)
+        await tb.drain()
+        assert not tb.errs, f"error events {tb.errs}"
+        for k, (s, w) in enumerate(rows_written):
+            rsp = tb.find_rsp(1, 4 * target_tag + k)
+            assert rsp["resp"] == OKAY and rsp["data"] == tb.model.read(s, w)[0], f"row {s}/{w}"
+    # the data request after them
+    s, w = 11, 3
+    await tb.inject(5 * 64 + 20)
+    tb.write_full(s, w, tb.rng.getrandbits(512))
+    tb.write_full(*rows_written[0], tb.rng.getrandbits(512))
+    await tb.drain()
+    assert tb.inject_done == 1, f"{tb.inject_done} flips applied"
+    assert tb.model.failing_granules(s, w) == ([5], [])
+    tb.read(s, w, tag=20)
+    tb.read(*rows_written[0], tag=21)
+    await tb.drain()
+    assert [(e["kind"], e["set"], e["way"], e["granule"]) for _, e in tb.errs] == [(ERR_DATA_CE, s, w, 5)], \
+        f"error events {tb.errs}"
 
 
 @cocotb.test()
