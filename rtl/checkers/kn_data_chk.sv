@@ -61,7 +61,10 @@ module kn_data_chk
     input logic fix_push_i,
     input logic fix_full_i,
     input logic local_valid_i,
-    input logic local_take_i
+    input logic local_take_i,
+
+    input logic inject_i,
+    input logic inject_apply_i
 );
 
   /* verilator lint_off PROCASSINIT */
@@ -162,6 +165,26 @@ module kn_data_chk
   a_fix_no_drop :
   assert property ((fix_push_i && fix_full_i) |-> (!local_valid_i || local_take_i))
   else $error("correction request with its FIFO and the local slot full");
+
+  // Injection: a flip needs the request of the cycle before, and a request
+  // held after its flip flips nothing more
+  logic inject_served_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_served_q <= 1'b0;
+    end else begin
+      inject_served_q <= inject_i && (inject_served_q || inject_apply_i);
+    end
+  end
+
+  a_inject_needs_request :
+  assert property (inject_apply_i |-> $past(inject_i))
+  else $error("data flip applied after its request was withdrawn");
+
+  a_inject_once_per_request :
+  assert property (inject_served_q |-> !inject_apply_i)
+  else $error("second data flip from one injection request");
 
   a_ack_t4_reserved :
   assert property (ack_t4_i |-> ack_reserve_i)

@@ -77,5 +77,7 @@ bind kn_data kn_data_chk #(
     .fix_push_i      (u_read.fix_push),
     .fix_full_i      (u_read.fix_full),
     .local_valid_i   (local_valid),
-    .local_take_i    (local_take)
+    .local_take_i    (local_take),
+    .inject_i        (csr_inject_i),
+    .inject_apply_i  (u_port.inject_apply)
 );
