@@ -122,12 +122,18 @@ module kn_tp_array
   assign way_init_done_o = walk_last ? way_busy_q : '0;
 
   // A way that was powered down stays out of lookups until its walk has
-  // rewritten every set, because its RAM contents are lost
+  // rewritten every set, because its RAM contents are lost. It stays off one
+  // cycle past the walk, because a read issued with the last walk write gets
+  // that set's lost contents.
+  logic [KN_WAYS-1:0] way_init_done_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      way_init_done_q <= '0;
       way_cold_q <= '0;
     end else begin
-      way_cold_q <= (way_cold_q & ~way_init_done_o) | pwr_down_i;
+      way_init_done_q <= way_init_done_o;
+      way_cold_q <= (way_cold_q & ~way_init_done_q) | pwr_down_i;
     end
   end
 
