@@ -243,7 +243,7 @@ The scrubber in ``kn_maint`` walks the set and way pointer at the programmed int
 Way power-down
 --------------
 
-A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. The tag pipe counts the way as off from the first cycle of the power-down until its rewrite walk has written the last set, and a lookup blanks an off way and reports no error for it. This covers the cycles between the RAMs coming back and the walk starting, in which a lookup would otherwise read the lost contents and report them as tag errors. These steps are internal operations and share the pick slots with maintenance and scrub.
+A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. The tag pipe counts the way as off from the first cycle of the power-down until one cycle after its rewrite walk has written the last set, and a lookup blanks an off way and reports no error for it. This covers the cycles between the RAMs coming back and the walk starting, in which a lookup would otherwise read the lost contents and report them as tag errors. The extra cycle covers a lookup that reads the last set while the walk writes it, because the tag RAM then returns the old contents. These steps are internal operations and share the pick slots with maintenance and scrub.
 
 Register block
 ==============
