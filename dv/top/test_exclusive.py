@@ -45,8 +45,5 @@ def test_exclusive_pair_in_two_slices():
     run_top("cocotb_exclusive", "exclusive_pair_in_two_slices", "layout")
 
 
-@known_issue("the tag pipe checker's occupancy-matches-tags assertion fires in slice 1 eight cycles "
-             "after WAY_POWER goes from 0x7FFE to 0x0F0F (ways 4 to 7 and 12 to 14 down, way 0 up) "
-             "under traffic")
 def test_power_way_down_up_every_port():
     run_top("cocotb_exclusive", "power_way_down_up_every_port", "layout")

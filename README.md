@@ -50,16 +50,13 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 
 - Read hits reach 0.799 lines per cycle against 0.95 (`test_read_hits`, kept as an expected failure). A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so the four entries of each slice carry about 0.8 lines per cycle. With eight entries the test measured 1.000, but two data-unit tests then failed (a bank queue overflow under a stream of partial writes, and a merge-wait case that no longer fills the FIFO), so the FIFO stays at four until the bank queue throttle is reworked.
 - Clean-victim miss streaming reaches 0.698 and 0.692 lines per cycle against 0.70 (`test_miss_stream_clean`, `test_miss_stream_clean_with_hits`, kept as expected failures). The tag pipe decides on the MSHR free count of T2 and does not re-check it in T4, so a miss woken by a fill can replay once more.
-- The tag pipe's error injection keeps the set-wins-over-clear arming that the data unit had (a held request could flip more than one write); the data unit is fixed, the tag pipe is not yet checked for it. The register block no longer loses an ECC_INJECT write that arrives while a flip is applied: it withdraws the armed request for four cycles first (`inject_during_flip` in dv/unit/csr). That relies on a slice dropping an armed request whose level falls before it is applied, and kn_data does not yet: its armed flag stays set when the request is withdrawn, so a write of ARM 0, or a replacing tag request, still lets the old data flip happen (found by reading kn_data, not by a test).
-- `way_power_cycle_under_traffic` (tag-pipe unit test) fails: a way powered up under traffic reports tag errors. The cause is not found yet.
+- The register block no longer loses an ECC_INJECT write that arrives while a flip is applied: it withdraws the armed request for four cycles first (`inject_during_flip` in dv/unit/csr). That relies on a slice dropping an armed request whose level falls before it is applied, and kn_data does not yet: its armed flag stays set when the request is withdrawn, so a write of ARM 0, or a replacing tag request, still lets the old data flip happen (found by reading kn_data, not by a test).
 - kn_data and kn_tagpipe drop error events when their event FIFOs are full, so the error counters can undercount bursts of errors; kn_data also drops ECC-correction requests then (the scrubber finds the row again).
 - A replay-queue entry waiting for an MSHR is woken by fill and retirement events remembered for three cycles, not by a level as *Protocol models* asks; the directed test passes because a retirement follows every fill, but the wake is not a level.
 - The replay queue compares 12-bit ages, which goes wrong if an entry waits more than 2,047 picks.
 - Exclusive monitors are set and cleared when an operation commits in T4, so a failing fill still sets the monitor of an exclusive read and clears monitors for a write merged into it, against the rules in *Knighton-LLC interface* (`test_exclusive_read_failed_fill_sets_no_monitor` and `test_exclusive_write_merged_into_failed_fill_clears_nothing`, kept as expected failures).
-- After a double-bit tag error on a pending way whose merged writes came from a core port and an I/O port, the fill completes with every response OKAY, but the next read of the line gets SLVERR and the merged writes are lost (`test_tag_double_pending_then_read`, kept as an expected failure). With all merged writes from the I/O port the way is repaired, as `test_tag_double_pending` shows. The all-feature random test meets the same case in its ECC steps.
-- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. In the layout run, seed 11 went through every phase and failed in its last step, the pending-way tag error above; seed 12 failed at cycle 9,935 on the monitor issue above (an exclusive write after an exclusive read whose fill failed got the fill's SLVERR instead of OKAY); seed 13 stopped at cycle 28,373 on the checker of the power issue below, after WAY_POWER went from 0x0F0F to 0xF0F0. In a local run with the pending-way step left out and the exclusive pairs kept off failing lines, seed 11 passed. The full-size variant has not run.
+- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. In the layout run, seed 11 went through every phase and failed in its last step, on a double-bit tag error in a pending way; seed 12 failed at cycle 9,935 on the monitor issue above (an exclusive write after an exclusive read whose fill failed got the fill's SLVERR instead of OKAY); seed 13 stopped at cycle 28,373 on the tag pipe checker's `a_occupancy_matches_tags`, after WAY_POWER went from 0x0F0F to 0xF0F0. That run predates the tag pipe's single-flip injection and the way that stays off until its rewrite walk ends, which made `test_tag_double_pending_then_read` and `test_power_way_down_up_every_port` pass; the all-feature test has not been run again since. In a local run with the pending-way step left out and the exclusive pairs kept off failing lines, seed 11 passed. The full-size variant has not run.
 - The cover point `top.replay.condition` bin `write_back_buffer_full` is not reached: it counts memory AWs waiting for their W, and the eviction storm, with the memory holding W for 400 cycles, saw at most 3 at once, so the slice does not send AWs that far ahead of W and this observation cannot see the 32-entry buffer fill. It needs another observation.
-- The tag pipe checker's `a_occupancy_matches_tags` fires in slice 1 eight cycles after WAY_POWER goes from 0x7FFE to 0x0F0F under traffic from both ports (`test_power_way_down_up_every_port`, kept as an expected failure).
 - A double-bit tag error in a way that is not pending can be found by more than one lookup: two writes to the set, the second sent after the first one's B, both got SLVERR before the way read as invalid. *Knighton-LLC interface* allows an error to be reported by every access that finds it before it is corrected, so the tests accept this, but it is worth a look.
 - Data error records carry set, way and granule but no line address, and the granule is the lowest with any error rather than the lowest of the record's kind.
 - Mutants: rows 14, 19, 22, 23 and 24 of dv/mutants.tsv (tag pipe and MSHR/memory master) survive, so those two units are not yet in `make mutants-ci`. Rows 14 and 23 change reset values that are never read and are equivalent by argument; the two waivers allowed are already used by rows 8 and 9.
