@@ -7,15 +7,10 @@ from top.runner import run_top
 pytestmark = pytest.mark.top
 
 
-def known_issue(reason):
-    return pytest.mark.xfail(reason=f"known issue: {reason}", strict=False)
-
-
 def test_exclusive_read_sets_monitor():
     run_top("cocotb_exclusive", "exclusive_read_sets_monitor", "layout")
 
 
-@known_issue("monitors are set when the read commits, so a read whose fill fails still sets one")
 def test_exclusive_read_failed_fill_sets_no_monitor():
     run_top("cocotb_exclusive", "exclusive_read_failed_fill_sets_no_monitor", "layout")
 
@@ -32,7 +27,6 @@ def test_exclusive_tag_rejected_write_clears_nothing():
     run_top("cocotb_exclusive", "exclusive_tag_rejected_write_clears_nothing", "layout")
 
 
-@known_issue("monitors are cleared when a write commits, so a write merged into a failing fill clears them")
 def test_exclusive_write_merged_into_failed_fill_clears_nothing():
     run_top("cocotb_exclusive", "exclusive_write_merged_into_failed_fill_clears_nothing", "layout")
 
