@@ -52,14 +52,12 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Area: five units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (161,684 cells before the hit and miss counts moved to a RAM), kn_mshr (101,894), kn_mem (89,135), kn_data (185,751 before its bank command stage, not measured since) and kn_dist, which is to be laid out as its replicated part kn_dist_port (96,077 cells for one port). Only kn_csr (before its split into four modules) and kn_maint are laid out and signed off; kn_ingress is now 39,715 cells and has not been laid out. The largest remaining contributors are the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr, the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro), the reorder-buffer logic and the per-slice response buffers of kn_dist_port, which stay in flops at the depth of the credit loop.
 - kn_dist at the full size holds sixteen 4-line response buffers per port, about 270,000 cells per port and some 2.7 million in all by an estimate from the layout-size figures (not measured). Sharing one buffer RAM per port across the slices needs a change of the network architecture.
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
-- Timing after synthesis at the slow corner: kn_data with its bank command stage and kn_tagpipe after all of today's changes have not been synthesized (`make synth UNIT=kn_data SIZE=layout`, `make synth UNIT=kn_tagpipe SIZE=layout`). Before the bank command stage kn_data missed 2.35 ns by 1,864 ps; kn_tagpipe with the T2 victim candidates met it with 267 ps. Two paths between units (the T5 issue into the bank command registers, and the T4 reservation into the WDB read through the merge pop) are timed only in a kn_top synthesis.
+- Timing after synthesis at the slow corner: kn_data with its bank command stage and kn_tagpipe with the hit and miss count RAM, the injection and power-up changes have not been synthesized (`make synth UNIT=kn_data SIZE=layout`, `make synth UNIT=kn_tagpipe SIZE=layout`). Before the bank command stage kn_data missed 2.35 ns by 1,864 ps; kn_tagpipe with the T2 victim candidates met it with 267 ps. Two paths between units (the T5 issue into the bank command registers, and the T4 reservation into the WDB read through the merge pop) are timed only in a kn_top synthesis.
 - The full-size `make synth` of kn_top has not finished: a run with the front end's instance caching (kn_slice and each unit read once) was started but did not end within the working time. Of the units only kn_csr and kn_maint have been synthesized at the full size.
 - `make gls` checks kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run, because the layout-size kn_top synthesis it needs has not been made.
-- The full-size top-level tests (`make test-full`) are not part of CI. Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 350 MB of C++ in 265 files); the model built once in about two and a half hours on the loaded machine, from the RTL before today's unit changes, and ran the full-size smoke test (see the result below). Verilator's hierarchical mode would compile kn_slice once, but this version folds a hierarchical block with parameters back into the top, and kn_slice has four.
-- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. Seed 11 ended on the pending-way tag error below, seed 12 on the monitor of an exclusive read whose fill failed (since fixed), seed 13 on the occupancy checker after a WAY_POWER change (below). The full-size variant has not run.
-- After a double-bit tag error on a pending way whose merged writes came from a core port and an I/O port, the fill completes with every response OKAY, but the next read of the line gets SLVERR and the merged writes are lost (`test_tag_double_pending_then_read`, kept as an expected failure).
-- The tag pipe checker's `a_occupancy_matches_tags` fires eight cycles after WAY_POWER goes from 0x7FFE to 0x0F0F under traffic from both ports (`test_power_way_down_up_every_port`, kept as an expected failure).
-- Faults found by the review of today's changes (*Design review*, third table) and not fixed yet: a run of failed fills with the MSHR table full can starve the fill-error invalidations behind woken replays (hang); a read hit can replay on a response FIFO whose free count is capped by another bank's queue and wait for a freeing event that never comes (hang); partial write hits on one locked row can hold every acknowledgement entry while a merge walk waits for one (hang); a deferred exclusive set of an older miss can overwrite a later set of the same pair by a hit; an operation whose T2 monitor lookup falls in the cycle of a deferred monitor update is not corrected against it. None has a test yet.
+- The full-size top-level tests (`make test-full`) are not part of CI. Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 350 MB of C++ in 265 files); the model built once in about two and a half hours on the loaded machine, from an earlier state of the RTL (before the data path and table changes), and ran the full-size smoke test (see the result below). Verilator's hierarchical mode would compile kn_slice once, but this version folds a hierarchical block with parameters back into the top, and kn_slice has four.
+- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. In a run of `make test` on the design before the last fixes of the tag injection and the way power-up were merged, seeds 11 and 13 passed and seed 12 failed: a write from port 0 got BRESP OKAY where the reference model allowed only DECERR, at about 282 us. Whether the model or the design is wrong has not been settled. The full-size variant has not run.
+- Faults found by the review of the pipelined data path and the table changes (*Design review*, third table) and not fixed yet: a run of failed fills with the MSHR table full can starve the fill-error invalidations behind woken replays (hang); a read hit can replay on a response FIFO whose free count is capped by another bank's queue and wait for a freeing event that never comes (hang); partial write hits on one locked row can hold every acknowledgement entry while a merge walk waits for one (hang); a deferred exclusive set of an older miss can overwrite a later set of the same pair by a hit; an operation whose T2 monitor lookup falls in the cycle of a deferred monitor update is not corrected against it. None has a test yet.
 - The tag pipe still compares 12-bit ages when it picks the oldest waiter for a freed resource and in its T3 order corrections. After a wait of more than 2,047 picks a freed resource can go to a younger waiter, and an operation can replay once more than needed. Same-line order is kept by the replay queue, which compares no ages.
 - Replay waits for a line or a set (a full or closed secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock) and for a full response FIFO are still woken by events, with a window of the push cycle and the two before it; only the waits for an MSHR, a write-back entry or a tracking entry are levels. A level for the others needs per-entry status that the tag pipe's ports do not carry.
 - The MSHR retirement proof assumes that ingress accepts a fill-error invalidation within 2 cycles. The slice gives it no bound (ready replays and the data unit's empty-slot requests go first), and the slice checker `kn_slice_chk` checks 16 cycles in simulation. The commit latency the proof assumes is now the slice's own (4 cycles).
@@ -67,6 +65,8 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives: every read of the flop is gated by the entry's valid bit, and eqy gave no result in 15 minutes, so kn_mshr and kn_mem are not yet in `make mutants-ci`.
 - Cover points: the bin `write_back_buffer_full` of `top.replay.condition` is not reached, because the memory AWs that the monitor counts do not run far enough ahead of their W beats to show the 32-entry buffer full. The cover-point target counts only tests that pass, and the all-feature random test, which reaches most bins, is an expected failure, so the target is not met.
 - A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid. *Knighton-LLC interface* allows this.
+- A pending way repaired from its MSHR after an uncorrectable tag error is always written back dirty, so a read miss with no merged write costs one unneeded write-back. The data stays correct.
+- The line address that data error records now carry rides with every data operation through the bank queues and stages, about 1,500 flops per slice by estimate (not synthesized). Carrying only the tag bits would save the set bits.
 
 ## Layout
 
