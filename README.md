@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices); the full size is linted, elaborated and has run the smoke test once (see known issues) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices); the full size is linted and elaborated, and has passed the smoke test once on an earlier state of the RTL (see known issues) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix and level wakes, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage, read-modify-write row locks, 8-entry response FIFOs | built and tested |
@@ -55,7 +55,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Timing after synthesis at the slow corner: kn_data with its bank command stage and kn_tagpipe with the hit and miss count RAM, the injection and power-up changes have not been synthesized (`make synth UNIT=kn_data SIZE=layout`, `make synth UNIT=kn_tagpipe SIZE=layout`). Before the bank command stage kn_data missed 2.35 ns by 1,864 ps; kn_tagpipe with the T2 victim candidates met it with 267 ps. Two paths between units (the T5 issue into the bank command registers, and the T4 reservation into the WDB read through the merge pop) are timed only in a kn_top synthesis.
 - The full-size `make synth` of kn_top has not finished: a run with the front end's instance caching (kn_slice and each unit read once) was started but did not end within the working time. Of the units only kn_csr and kn_maint have been synthesized at the full size.
 - `make gls` checks kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run, because the layout-size kn_top synthesis it needs has not been made.
-- The full-size top-level tests (`make test-full`) are not part of CI. Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 350 MB of C++ in 265 files); the model built once in about two and a half hours on the loaded machine, from an earlier state of the RTL (before the data path and table changes), and ran the full-size smoke test (see the result below). Verilator's hierarchical mode would compile kn_slice once, but this version folds a hierarchical block with parameters back into the top, and kn_slice has four.
+- The full-size top-level tests (`make test-full`) are not part of CI, and only one of them has run. Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 350 MB of C++ in 265 files), and the model took about two and a half hours to build on the loaded machine. Built from an earlier state of the RTL (the slice index already a port, before the data path and table changes), it passed `test_smoke_every_port_every_slice_full` (every one of the 10 ports to every one of the 16 slices, checked against the reference model) in 2,456 s. The other full-size tests, latency at every port and slice, the eight-port read hits, the hit mix, the miss streams and the all-feature test, have not run. Verilator's hierarchical mode would compile kn_slice once, but this version folds a hierarchical block with parameters back into the top, and kn_slice has four.
 - The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. In a run of `make test` on the design before the last fixes of the tag injection and the way power-up were merged, seeds 11 and 13 passed and seed 12 failed: a write from port 0 got BRESP OKAY where the reference model allowed only DECERR, at about 282 us. Whether the model or the design is wrong has not been settled. The full-size variant has not run.
 - Faults found by the review of the pipelined data path and the table changes (*Design review*, third table) and not fixed yet: a run of failed fills with the MSHR table full can starve the fill-error invalidations behind woken replays (hang); a read hit can replay on a response FIFO whose free count is capped by another bank's queue and wait for a freeing event that never comes (hang); partial write hits on one locked row can hold every acknowledgement entry while a merge walk waits for one (hang); a deferred exclusive set of an older miss can overwrite a later set of the same pair by a hit; an operation whose T2 monitor lookup falls in the cycle of a deferred monitor update is not corrected against it. None has a test yet.
 - The tag pipe still compares 12-bit ages when it picks the oldest waiter for a freed resource and in its T3 order corrections. After a wait of more than 2,047 picks a freed resource can go to a younger waiter, and an operation can replay once more than needed. Same-line order is kept by the replay queue, which compares no ages.
