@@ -35,11 +35,11 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 0.799 (missed) | `make test-top` (test_read_hits) |
-| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.892 | `make test-top` (test_hit_mix_strobed) |
+| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-top` (test_read_hits) |
+| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.905 | `make test-top` (test_hit_mix_strobed) |
 | one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test-top` (test_full_line_write_stream) |
-| streaming misses, clean victims | >= 0.70 lines/cycle | 0.698 (missed) | `make test-top` (test_miss_stream_clean) |
-| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.692 (missed) | `make test-top` (test_miss_stream_clean_with_hits) |
+| streaming misses, clean victims | >= 0.70 lines/cycle | 0.705 | `make test-top` (test_miss_stream_clean) |
+| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.698 (missed) | `make test-top` (test_miss_stream_clean_with_hits) |
 | streaming misses, dirty victims | >= 0.50 lines/cycle | 0.689 | `make test-top` (test_miss_stream_dirty) |
 | unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 13 | `make test-top` (test_hit_latency) |
 | partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test-top` (test_partition_isolation) |
@@ -49,6 +49,7 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
+- Clean-victim miss streaming with hits mixed in reaches 0.698 lines per cycle against 0.70 (`test_miss_stream_clean_with_hits`, kept as an expected failure); without hits it reaches 0.705. The tag pipe now reads the MSHR free count in T3 and counts the allocation in T4, which gave 0.702 before the data unit's bank command stage was merged. The fill write now passes the bank command register, so an MSHR retires about a cycle later and its reuse period comes closer to the 91 cycles that 0.70 allows. The cause has not been measured further.
 - Area: five units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (161,684 cells before the hit and miss counts moved to a RAM), kn_mshr (101,894), kn_mem (89,135), kn_data (185,751 before its bank command stage, not measured since) and kn_dist, which is to be laid out as its replicated part kn_dist_port (96,077 cells for one port). Only kn_csr (before its split into four modules) and kn_maint are laid out and signed off; kn_ingress is now 39,715 cells and has not been laid out. The largest remaining contributors are the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr, the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro), the reorder-buffer logic and the per-slice response buffers of kn_dist_port, which stay in flops at the depth of the credit loop.
 - kn_dist at the full size holds sixteen 4-line response buffers per port, about 270,000 cells per port and some 2.7 million in all by an estimate from the layout-size figures (not measured). Sharing one buffer RAM per port across the slices needs a change of the network architecture.
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
