@@ -538,11 +538,15 @@ The full-size ``make synth`` of ``kn_top`` has not finished, so the full-size
 figures and the timing of the paths that cross units are missing. Before
 instance caching was turned on, a ``make synth`` spent 61 minutes with a peak
 of 3.3 GB in reading the design alone, because every slice was a module of its
-own. Read with instance caching, the only inferred memory of the full-size
-design over the flow's 4,096-bit limit is the ``kn_mshr`` record table (64 x 74
-bits), so a full run stops at that check as the ``kn_mshr`` unit build does
-until the table is declared packed. The units were not synthesized at the full
-size either. ``make pnr`` has been
+own. With instance caching and the ``kn_mshr`` record table declared packed, a
+``make synth`` read the full size with ``kn_slice`` and each unit once and
+was mapping the module variants one by one when it was stopped after two and
+a half hours on a loaded machine, with 25 of them (through ``kn_mshr``) handed
+to ABC and a peak of about 2 GB. Apart from ``kn_csr`` and ``kn_maint`` the
+units were not synthesized at the full size either. The ``kn_tagpipe`` row of
+the layout-size table predates the hit and miss count RAM, which another
+measurement of the unit alone put at 124,418 cells, and neither row includes
+the later injection and power-up changes. ``make pnr`` has been
 signed off for ``kn_maint`` and ``kn_csr``, the two units under the layout
 limit, and has not run for ``kn_dist_port``. ``make gls-top`` has not run,
 because the layout-size ``kn_top`` synthesis it needs has not been made. Its
