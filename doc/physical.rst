@@ -544,9 +544,10 @@ was mapping the module variants one by one when it was stopped after two and
 a half hours on a loaded machine, with 25 of them (through ``kn_mshr``) handed
 to ABC and a peak of about 2 GB. Apart from ``kn_csr`` and ``kn_maint`` the
 units were not synthesized at the full size either. The ``kn_tagpipe`` row of
-the layout-size table predates the hit and miss count RAM, which another
-measurement of the unit alone put at 124,418 cells, and neither row includes
-the later injection and power-up changes. ``make pnr`` has been
+the layout-size table predates the hit and miss count RAM. A measurement with
+the count RAM but before the registered victim candidates and the fill-time
+monitor updates gave 124,418 cells and -123 ps on the old power-down path, and
+neither figure includes the later injection and power-up changes. ``make pnr`` has been
 signed off for ``kn_maint`` and ``kn_csr``, the two units under the layout
 limit, and has not run for ``kn_dist_port``. ``make gls-top`` has not run,
 because the layout-size ``kn_top`` synthesis it needs has not been made. Its
