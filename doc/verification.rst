@@ -80,7 +80,7 @@ Reference model
    * - ``memport.py``
      - the rules of the memory ports
 
-Allocation and replacement only change timing, so the model keeps no tags and its read data never depends on them. The one thing it tracks about the cache is whether a line could be in it. A line that no allocating request has touched since reset is certainly missing, so a memory read error on it must reach the requester. Once some request could have allocated it, both the hit and the error are allowed.
+Allocation and replacement only change timing, so the model keeps no tags and its read data never depends on them. The one thing it tracks about the cache is whether a line could be in it. A line that no allocating request has touched since reset is certainly missing, so a memory read error on it must reach the requester. Once some request could have allocated it, both the hit and the error are allowed. A plain write is the exception. When its set has no allocation candidate or its partition is held at its quota, it is written around to memory and answered OKAY, and without tags the model cannot tell when that happens. So a write to a failing line may get OKAY (and is then performed) or the fill's error (and is dropped). An atomic served without allocation still fetches, so it gets the error.
 
 Free ordering
 -------------

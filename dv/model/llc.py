@@ -443,8 +443,13 @@ class LlcModel:
         return [(Resp.OKAY, True)]
 
     def _may_write_around(self, txn):
-        """A stash may be over its stash quota, and then it goes to memory."""
-        return self.cfg.is_io_port(txn.port) and not txn.op
+        """A write miss served without allocation goes to memory, an atomic one still fetches.
+
+        Any write can be served so, because its set may have no candidate or its partition
+        may be at its quota (*Knighton-LLC interface*, "Victims"), and a stash may be over
+        its stash quota. The model keeps no tags, so it allows this for every write.
+        """
+        return not txn.op
 
     def b(self, port, bid, resp, buser=0, time=0):
         self._tick(time)

@@ -693,6 +693,36 @@ def test_io_partial_write_goes_around_a_failing_line():
     m.b(io, 1, Resp.OKAY, time=5)
 
 
+def test_core_partial_write_may_be_written_around_a_failing_line():
+    # A write miss with no allocation candidate is written around and answered OKAY
+    for resp in (Resp.OKAY, Resp.DECERR):
+        m = LlcModel(SMALL)
+        m.inject_read_error(0x900, Resp.DECERR)
+        write(m, 0, 0, 1, 0x900, line_bytes(5), strb=0x1)
+        m.b(0, 1, resp, time=30)
+        m.clear_memory_errors()
+        expected = bytearray(initial_line(1, 0x24))
+        if resp == Resp.OKAY:
+            expected[0] = 5
+        read(m, 31, 0, 1, 0x900)
+        beat(m, 90, 0, 1, expected)
+        m.finish()
+
+        wrong = bytearray(expected)
+        wrong[0] = initial_line(1, 0x24)[0] if resp == Resp.OKAY else 5
+        read(m, 91, 0, 1, 0x900)
+        with pytest.raises(ModelError):
+            beat(m, 150, 0, 1, wrong)
+
+
+def test_atomic_on_a_failing_line_never_in_the_cache_gets_the_error():
+    m = LlcModel(SMALL)
+    m.inject_read_error(0x900, Resp.DECERR)
+    write(m, 0, 0, 1, 0x908, atomic_beat(0x908, 8, 1), size=3, usr=user(atomic=AtomicOp.ADD))
+    with pytest.raises(ModelError):
+        m.b(0, 1, Resp.OKAY, buser=0, time=30)
+
+
 def test_write_errors_make_the_line_uncertain():
     m = LlcModel(SMALL)
     write(m, 0, 0, 1, 0xA00, line_bytes(5))
