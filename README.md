@@ -56,7 +56,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The full-size `make synth` of kn_top has not finished: a run with the front end's instance caching (kn_slice and each unit read once) was started but did not end within the working time. Of the units only kn_csr and kn_maint have been synthesized at the full size.
 - `make gls` checks kn_csr and kn_maint, the two units that are laid out. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run, because the layout-size kn_top synthesis it needs has not been made.
 - The full-size top-level tests (`make test-full`) are not part of CI. Verilator 5.052 generates the logic of each of the sixteen kn_slice instances separately (about 350 MB of C++ in 265 files); the model built once in about two and a half hours on the loaded machine, from the RTL before today's unit changes, and ran the full-size smoke test (see the result below). Verilator's hierarchical mode would compile kn_slice once, but this version folds a hierarchical block with parameters back into the top, and kn_slice has four.
-- The all-feature random test (`test_all_features_layout[11]` to `[13]`, `test_all_features_full`) is kept as an expected failure. Seed 11 ended on the pending-way tag error below, seed 12 on the monitor of an exclusive read whose fill failed (since fixed), seed 13 on the occupancy checker after a WAY_POWER change (below). The full-size variant has not run.
+- The full-size all-feature random test (`test_all_features_full`) is kept as an expected failure because it has not run. The layout seeds 11, 12 and 13 pass and carry no mark.
 - After a double-bit tag error on a pending way whose merged writes came from a core port and an I/O port, the fill completes with every response OKAY, but the next read of the line gets SLVERR and the merged writes are lost (`test_tag_double_pending_then_read`, kept as an expected failure).
 - The tag pipe checker's `a_occupancy_matches_tags` fires eight cycles after WAY_POWER goes from 0x7FFE to 0x0F0F under traffic from both ports (`test_power_way_down_up_every_port`, kept as an expected failure).
 - Faults found by the review of today's changes (*Design review*, third table) and not fixed yet: a run of failed fills with the MSHR table full can starve the fill-error invalidations behind woken replays (hang); a read hit can replay on a response FIFO whose free count is capped by another bank's queue and wait for a freeing event that never comes (hang); partial write hits on one locked row can hold every acknowledgement entry while a merge walk waits for one (hang); a deferred exclusive set of an older miss can overwrite a later set of the same pair by a hit; an operation whose T2 monitor lookup falls in the cycle of a deferred monitor update is not corrected against it. None has a test yet.
@@ -65,7 +65,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The MSHR retirement proof assumes that ingress accepts a fill-error invalidation within 2 cycles. The slice gives it no bound (ready replays and the data unit's empty-slot requests go first), and the slice checker `kn_slice_chk` checks 16 cycles in simulation. The commit latency the proof assumes is now the slice's own (4 cycles).
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs (with four-line bursts a 4-slot buffer holds one burst at a time).
 - Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives: every read of the flop is gated by the entry's valid bit, and eqy gave no result in 15 minutes, so kn_mshr and kn_mem are not yet in `make mutants-ci`.
-- Cover points: the bin `write_back_buffer_full` of `top.replay.condition` is not reached, because the memory AWs that the monitor counts do not run far enough ahead of their W beats to show the 32-entry buffer full. The cover-point target counts only tests that pass, and the all-feature random test, which reaches most bins, is an expected failure, so the target is not met.
+- Cover points: the bin `write_back_buffer_full` of `top.replay.condition` is not reached, because the memory AWs that the monitor counts do not run far enough ahead of their W beats to show the 32-entry buffer full. The cover-point target counts only tests that pass. The all-feature random test, which reaches most bins, was an expected failure when the target was last counted, and the count has not been redone since its layout seeds pass.
 - A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid. *Knighton-LLC interface* allows this.
 
 ## Layout
