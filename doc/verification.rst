@@ -80,7 +80,7 @@ Reference model
    * - ``memport.py``
      - the rules of the memory ports
 
-Allocation and replacement only change timing, so the model keeps no tags and its read data never depends on them. The one thing it tracks about the cache is whether a line could be in it. A line that no allocating request has touched since reset is certainly missing, so a memory read error on it must reach the requester. Once some request could have allocated it, both the hit and the error are allowed.
+Allocation and replacement only change timing, so the model keeps no tags and its read data never depends on them. The one thing it tracks about the cache is whether a line could be in it. A line that no allocating request has touched since reset is certainly missing, so a memory read error on it must reach the requester. Once some request could have allocated it, both the hit and the error are allowed. A plain write is the exception. When its set has no allocation candidate or its partition is held at its quota, it is written around to memory and answered OKAY, and without tags the model cannot tell when that happens. So a write to a failing line may get OKAY (and is then performed) or the fill's error (and is dropped). An atomic served without allocation still fetches, so it gets the error.
 
 Free ordering
 -------------
@@ -552,6 +552,6 @@ The miss streams first fill the slice with resident lines (clean or dirty) and t
 Status
 ======
 
-The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The full-size variants have not run.
+The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). The full-size variants have not run.
 
 The cover points were first collected on the design from the tests named above. Bins that only the all-feature test reaches are recorded only when it passes, because a failing test writes no database, so they stay empty in a full run while it is an expected failure. The bin ``write_back_buffer_full`` of ``top.replay.condition`` is not reached by its observation (see the README). Line and branch coverage is collected by ``make coverage`` (see Code coverage).
