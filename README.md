@@ -65,6 +65,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs (with four-line bursts a 4-slot buffer holds one burst at a time).
 - Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives: every read of the flop is gated by the entry's valid bit, and eqy gave no result in 15 minutes, so kn_mshr and kn_mem are not yet in `make mutants-ci`.
 - The test plan's cover points are not all hit, so their target is not met. In a run of `make coverage` on the merged design, `top.replay.condition` reached 90.0% (`write_back_buffer_full` is not reached, because the memory AWs that the monitor counts do not run far enough ahead of their W beats to show the 32-entry buffer full), `top.hazard.review_case` 91.7% and `top.request.atomic` 93.8%; every other point reached 100%. The report lists every point, but the pass mark of `make coverage` is the line and branch figure (97.0% of lines and 96.9% of branches in that run), so the missed bins do not fail CI.
+- `make ci` takes longer than the half hour it aims at, because `make coverage` runs every test again on coverage models. Measured on a loaded machine with elab, formal, mutants-ci and coverage running side by side: test 1,387 s, elab 983 s, formal 768 s, mutants-ci 503 s and coverage 1,960 s, about 95 minutes in sequence.
 - A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid. *Knighton-LLC interface* allows this.
 - A pending way repaired from its MSHR after an uncorrectable tag error is always written back dirty, so a read miss with no merged write costs one unneeded write-back. The data stays correct.
 - The line address that data error records now carry rides with every data operation through the bank queues and stages, about 1,500 flops per slice by estimate (not synthesized). Carrying only the tag bits would save the set bits.
