@@ -174,9 +174,6 @@ module kn_mem_wr_wsent
       .trk_busy_o      (gate_out.trk_busy)
   );
 
-  // Depth of the W queue inside kn_mem_wr
-  localparam int unsigned WFifoDepth = 3;
-
   // First cycle
   logic first_q = 1'b1;
 
@@ -192,7 +189,7 @@ module kn_mem_wr_wsent
       assume (gold.u_data_ram.array_q == gate.u_data_ram.array_q);
       assume (gold.u_data_ram.rdata_q == gate.u_data_ram.rdata_q);
       assume (gold.u_aw_fifo.storage_q == gate.u_aw_fifo.storage_q);
-      assume (gold.u_w_fifo.storage_q == gate.u_w_fifo.storage_q);
+      assume (gold.w_spill_q == gate.w_spill_q);
       assume (gold.trk_line_q == gate.trk_line_q);
       assume (gold.trk_part_q == gate.trk_part_q);
       assume (gold.trk_wb_q == gate.trk_wb_q);
@@ -211,23 +208,16 @@ module kn_mem_wr_wsent
   end
 
   // Inductive invariant: every flop matches its copy, and the sent flag of
-  // a tracking entry matches while the entry is valid. The W queue has three
-  // entries behind two-bit indices, and a read at index 3 would give each
-  // side a value of its own.
+  // a tracking entry matches while the entry is valid
   always_comb begin
     if (!first_q) begin
-      assert (gold.u_w_fifo.read_index_q < WFifoDepth);
-      assert (gold.u_w_fifo.write_index_q < WFifoDepth);
       assert (gold.u_data_ram.array_q == gate.u_data_ram.array_q);
       assert (gold.u_data_ram.rdata_q == gate.u_data_ram.rdata_q);
       assert (gold.u_aw_fifo.storage_q == gate.u_aw_fifo.storage_q);
       assert (gold.u_aw_fifo.write_index_q == gate.u_aw_fifo.write_index_q);
       assert (gold.u_aw_fifo.read_index_q == gate.u_aw_fifo.read_index_q);
       assert (gold.u_aw_fifo.count_q == gate.u_aw_fifo.count_q);
-      assert (gold.u_w_fifo.storage_q == gate.u_w_fifo.storage_q);
-      assert (gold.u_w_fifo.write_index_q == gate.u_w_fifo.write_index_q);
-      assert (gold.u_w_fifo.read_index_q == gate.u_w_fifo.read_index_q);
-      assert (gold.u_w_fifo.count_q == gate.u_w_fifo.count_q);
+      assert (gold.w_spill_q == gate.w_spill_q);
       assert (gold.u_issue_arb.priority_mask_q == gate.u_issue_arb.priority_mask_q);
       assert (gold.trk_valid_q == gate.trk_valid_q);
       assert (gold.trk_youngest_q == gate.trk_youngest_q);
@@ -247,9 +237,9 @@ module kn_mem_wr_wsent
       assert (gold.wb_trk_q == gate.wb_trk_q);
       assert (gold.wb_free_prev_q == gate.wb_free_prev_q);
       assert (gold.last_fwd_q == gate.last_fwd_q);
-      assert (gold.w_inflight_q == gate.w_inflight_q);
-      assert (gold.w_inflight_trk_q == gate.w_inflight_trk_q);
-      assert (gold.w_inflight_wb_q == gate.w_inflight_wb_q);
+      assert (gold.w_valid_q == gate.w_valid_q);
+      assert (gold.w_spilled_q == gate.w_spilled_q);
+      assert (gold.w_head == gate.w_head);
       assert (gold.fwd_inflight_q == gate.fwd_inflight_q);
       assert (gold.fwd_inflight_mshr_q == gate.fwd_inflight_mshr_q);
       assert (gold.fwd_inflight_wb_q == gate.fwd_inflight_wb_q);

@@ -642,15 +642,12 @@ module kn_mshr_formal
   logic ar_rd, aw_rd;
   logic [NUM-1:0] in_ar;
   logic [TRK_DEPTH-1:0] in_aw;
-  logic [1:0] w_count, w_rd;
   logic [2:0] done_count;
   logic [1:0] done_rd;
   entry_t done_slot[4];
   logic [NUM-1:0] in_done;
   logic [NUM-1:0] in_inval;
   logic [NUM-1:0] open_list;
-  trk_t w_slot_trk[3];
-  logic [TRK_DEPTH-1:0] in_w;
 
   always_comb begin
     for (int i = 0; i < NUM; i++) begin
@@ -670,18 +667,6 @@ module kn_mshr_formal
     for (int k = 0; k < 2; k++) begin
       ar_slot[k] = u_mem.u_ar_fifo.storage_q[ar_rd^1'(k)];
       aw_slot[k] = u_mem.u_wr.u_aw_fifo.storage_q[aw_rd^1'(k)];
-    end
-    w_count = u_mem.u_wr.u_w_fifo.count_q;
-    w_rd = u_mem.u_wr.u_w_fifo.read_index_q;
-    for (int k = 0; k < 3; k++) begin
-      logic [2:0] slot;
-      slot = 3'(w_rd) + 3'(k);
-      if (slot >= 3'd3) slot = slot - 3'd3;
-      w_slot_trk[k] = u_mem.u_wr.u_w_fifo.storage_q[slot[1:0]][WbW+:TrkW];
-    end
-    in_w = '0;
-    for (int k = 0; k < 3; k++) begin
-      if (2'(k) < w_count) in_w[w_slot_trk[k]] = 1'b1;
     end
     done_count = u_mshr.u_done_fifo.count_q;
     done_rd = u_mshr.u_done_fifo.read_index_q;
@@ -969,27 +954,10 @@ module kn_mshr_formal
         if (aw_done_q[t]) assert (!in_aw[t]);
       end
       assert (aw_count <= 2'd2);
-      assert (w_count <= 2'd3);
-      begin
-        logic [2:0] w_wr;
-        w_wr = 3'(w_rd) + 3'(w_count);
-        if (w_wr >= 3'd3) w_wr = w_wr - 3'd3;
-        assert (w_rd <= 2'd2 && u_mem.u_wr.u_w_fifo.write_index_q == w_wr[1:0]);
-      end
-      for (int k = 0; k < 3; k++) begin
-        if (2'(k) < w_count) begin
-          assert (tv[w_slot_trk[k]] && u_mem.u_wr.trk_issued_q[w_slot_trk[k]]);
-          assert (!w_done_q[w_slot_trk[k]]);
-          assert (!(u_mem.u_wr.w_inflight_q && u_mem.u_wr.w_inflight_trk_q == w_slot_trk[k]));
-          for (int j = k + 1; j < 3; j++) begin
-            if (2'(j) < w_count) assert (w_slot_trk[j] != w_slot_trk[k]);
-          end
-        end
-      end
-      if (u_mem.u_wr.w_inflight_q) begin
-        assert (tv[u_mem.u_wr.w_inflight_trk_q]);
-        assert (u_mem.u_wr.trk_issued_q[u_mem.u_wr.w_inflight_trk_q]);
-        assert (!w_done_q[u_mem.u_wr.w_inflight_trk_q]);
+      if (u_mem.u_wr.w_valid_q) begin
+        assert (tv[w_trk] && u_mem.u_wr.trk_issued_q[w_trk]);
+        assert (!w_done_q[w_trk]);
+        assert (u_mem.u_wr.w_head.wb == u_mem.u_wr.trk_wb_q[w_trk]);
       end
       assert (u_mem.u_wr.u_aw_fifo.write_index_q == (aw_rd ^ aw_count[0]));
       if (aw_count == 2'd2) assert (aw_slot[0].trk != aw_slot[1].trk);

@@ -6,6 +6,9 @@
 // The writes of one line form a chain in allocation order: each entry waits
 // for the B of the one before it, so at most one write per line is out on
 // the port. The data RAM has one read port, shared by W and by forward copies.
+// A W beat is shown straight from the RAM read register. When a forward copy
+// needs the port while that beat waits for WREADY, the beat moves to a spill
+// register first.
 module kn_mem_wr
   import kn_pkg::*;
 #(
@@ -84,8 +87,6 @@ module kn_mem_wr
   localparam int unsigned TrkW = (TRK_DEPTH > 1) ? $clog2(TRK_DEPTH) : 1;
   localparam int unsigned CoolW = 2;
   localparam logic [CoolW-1:0] CoolCycles = CoolW'(3);
-  localparam int unsigned WFifoDepth = 3;
-  localparam int unsigned WFifoCountW = $clog2(WFifoDepth + 1);
 
   typedef logic [WbW-1:0] wb_idx_t;
   typedef logic [TrkW-1:0] trk_idx_t;
@@ -102,7 +103,6 @@ module kn_mem_wr
   } aw_entry_t;
 
   typedef struct packed {
-    wb_row_t  row;
     trk_idx_t trk;
     wb_idx_t  wb;
   } w_entry_t;
@@ -133,7 +133,11 @@ module kn_mem_wr
   logic b_fire;
   logic w_fire;
   trk_idx_t b_idx;
+  logic w_valid_q;
+  logic w_spilled_q;
   w_entry_t w_head;
+  wb_row_t w_spill_q;
+  logic w_spill;
 
   assign b_idx = bid_i[TrkW-1:0];
   assign bready_o = b_enable_i;
@@ -227,12 +231,7 @@ module kn_mem_wr
   logic aw_full;
   logic aw_empty;
   aw_entry_t aw_head;
-  logic w_inflight_q;
-  trk_idx_t w_inflight_trk_q;
-  wb_idx_t w_inflight_wb_q;
-  logic [WFifoCountW-1:0] w_count;
-  logic w_empty;
-  logic w_credit;
+  logic w_slot_free;
 
   always_comb begin
     for (int t = 0; t < TRK_DEPTH; t++) begin
@@ -249,8 +248,9 @@ module kn_mem_wr
     end
   end
 
-  assign w_credit = (32'(w_count) + 32'(w_inflight_q)) < WFifoDepth;
-  assign issue_possible = (issue_ready != '0) && !aw_full && w_credit;
+  // One W beat is held at a time
+  assign w_slot_free = !w_valid_q || wready_i;
+  assign issue_possible = (issue_ready != '0) && !aw_full && w_slot_free;
 
   // Data RAM read port, alternating between W and forward copies
   logic fwd_inflight_q;
@@ -272,6 +272,7 @@ module kn_mem_wr
   assign fwd_accept_o = fwd_go;
   assign ram_re = fwd_go || issue_go;
   assign ram_raddr = fwd_go ? fwd_wb : trk_wb_q[issue_idx];
+  assign w_spill = fwd_go && w_valid_q && !w_spilled_q && !wready_i;
 
   kn_rr_arb #(
       .N(TRK_DEPTH)
@@ -300,9 +301,9 @@ module kn_mem_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_fwd_q <= 1'b0;
-      w_inflight_q <= 1'b0;
-      w_inflight_trk_q <= '0;
-      w_inflight_wb_q <= '0;
+      w_valid_q <= 1'b0;
+      w_spilled_q <= 1'b0;
+      w_head <= '0;
       fwd_inflight_q <= 1'b0;
       fwd_inflight_mshr_q <= '0;
       fwd_inflight_wb_q <= '0;
@@ -311,10 +312,16 @@ module kn_mem_wr
       if (ram_re) begin
         last_fwd_q <= fwd_go;
       end
-      w_inflight_q <= issue_go;
       if (issue_go) begin
-        w_inflight_trk_q <= issue_idx;
-        w_inflight_wb_q  <= trk_wb_q[issue_idx];
+        w_valid_q   <= 1'b1;
+        w_spilled_q <= 1'b0;
+        w_head.trk  <= issue_idx;
+        w_head.wb   <= trk_wb_q[issue_idx];
+      end else if (w_fire) begin
+        w_valid_q   <= 1'b0;
+        w_spilled_q <= 1'b0;
+      end else if (w_spill) begin
+        w_spilled_q <= 1'b1;
       end
       fwd_inflight_q <= fwd_go;
       if (fwd_go) begin
@@ -326,6 +333,12 @@ module kn_mem_wr
       end else if (fwd_take_i) begin
         fwd_valid_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_spill) begin
+      w_spill_q <= ram_rdata;
     end
   end
 
@@ -372,29 +385,11 @@ module kn_mem_wr
   assign awline_o = aw_head.line;
   assign awpart_o = aw_head.part;
 
-  // W queue, filled one cycle after the RAM read
-  kn_fifo #(
-      .WIDTH($bits(w_entry_t)),
-      .DEPTH(WFifoDepth)
-  ) u_w_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (w_inflight_q),
-      .data_i ({ram_rdata, w_inflight_trk_q, w_inflight_wb_q}),
-      // The credit count keeps the W queue from filling
-      // verilator lint_off PINCONNECTEMPTY
-      .full_o (),
-      // verilator lint_on PINCONNECTEMPTY
-      .pop_i  (w_fire),
-      .data_o (w_head),
-      .empty_o(w_empty),
-      .count_o(w_count)
-  );
-
-  assign wvalid_o = !w_empty;
-  assign wdata_o  = w_head.row.data;
-  assign wstrb_o  = w_head.row.strb;
-  assign w_fire   = wvalid_o && wready_i;
+  // W beat from the RAM read register
+  assign wvalid_o = w_valid_q;
+  assign wdata_o = w_spilled_q ? w_spill_q.data : ram_rdata.data;
+  assign wstrb_o = w_spilled_q ? w_spill_q.strb : ram_rdata.strb;
+  assign w_fire = wvalid_o && wready_i;
 
   // Tracking table update
   trk_idx_t alloc_trk;
