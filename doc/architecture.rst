@@ -137,7 +137,31 @@ A miss that allocates chooses its victim in T3 and writes the new tag in T4, alr
 
 ``kn_mshr`` has 64 entries with a line CAM, and the entry index is the memory ARID. A secondary is appended in T4 against the entry state of that same cycle, and the fill merge accepts an append from that cycle before it closes the list, so no secondary can be added after the walk. When the fill arrives, the merge in ``kn_data`` walks the secondaries in order, one per cycle. A write merges its bytes from the WDB, a read is answered with the line as merged so far, and an atomic runs the ALU. The merged line is written to the bank with fresh ECC, and the entry retires only after that write, so a younger hit can never read the bank before the fill. ``kn_mshr`` keeps up to 4 closed lists waiting for the merge. ``kn_data`` may start the next merge in the cycle that pops the last element of the previous list, and merge results retire entries in the order in which their lists closed. The merge takes a fill when the fill queue has a slot for every walk not yet pushed into it. A slot whose line retires in that cycle counts as free, since the new walk pushes its line two cycles later at the earliest. Counted a cycle later, the queue filled whenever hits delayed a fill write by a cycle, and the merge then held back R beats. This overlap is what lets fills reach 0.70 lines per cycle.
 
-The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), written by the allocation or the append of T4 and read by the walk, one element per cycle. An element appended in the cycle in which the walk wants it bypasses the RAM. The entry records (line, way, partition and the write-back and tracking indices) stay in flops, because every entry compares its line and set with the T2 lookup in every cycle. For the pending ways of the looked-up set we return only what the tag pipeline needs to repair a way (tag, partition and stash bit) and leave the other record fields zero. Fill-error invalidations are offered to ingress by the waiting entries in turn, so that no entry waits behind more than 63 others.
+The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), written by the allocation or the append of T4 and read by the walk, one element per cycle. An element appended in the cycle in which the walk wants it bypasses the RAM. The record fields that are searched stay in flops: every entry compares its line and set with the T2 lookup in every cycle, and the lookup returns the no-allocate and write-reservation flags of the hit and the tag, partition and stash bit of every pending way of the set. For the pending ways we return only what the tag pipeline needs to repair a way and leave the other record fields zero. The readers that take one entry by its index get the record from RAM instead. Each of them has its own copy of the allocation record, a 64 x 74-bit 1R1W RAM written by the allocation in T4, and reads it a cycle before it needs the fields:
+
+.. list-table:: Record copies
+   :header-rows: 1
+
+   * - Reader
+     - Read issued at
+     - Fields used
+   * - Fill merge (``mshr_data_info_o``)
+     - merge start
+     - line, way, no-allocate, partition, write reservation
+   * - Memory request
+     - arbitration grant of a waiting entry
+     - line, partition, forward and its entry, own tracking entry
+   * - Retirement event
+     - retirement pick
+     - line
+   * - Fill-error invalidation
+     - invalidation pick
+     - line, partition, way
+   * - Read error record of ``kn_mem``
+     - fill from an R beat
+     - line
+
+A request loaded in the cycle of its allocation is taken from the T4 record itself and held in a register, because its copy is written in that same cycle. The secondary count stays in flops, since appends change it during the walk. Each copy is 4,736 bits and tiles two fakeregfile macros in the ASAP7 build, and the five copies replace the 64-to-1 multiplexers that read the flops at these points. Fill-error invalidations are offered to ingress by the waiting entries in turn, so that no entry waits behind more than 63 others.
 
 A write waiting in an MSHR keeps its WDB line until the merge, so at most 32 of the 64 misses can be fetch-merge writes. Reads and full-line writes do not have this limit. A full-line write or stash that allocates takes no MSHR and reads no memory. A no-allocate write or stash miss is written around and takes no MSHR either. A no-allocate read miss takes a no-allocate MSHR, answers its readers and retires without installing the line. A no-allocate atomic miss takes a no-allocate MSHR with a memory write entry reserved in T4, and the merge sends the line to that entry. The line is sent even when nothing merged or the fill failed, then with all strobes clear, and ``kn_mem`` sends that write to memory as it is so that both entries are released.
 
@@ -165,9 +189,9 @@ Memory ordering
 1. At most one memory transaction per line is outstanding. A write waits for an older write to the same line, and a read waits while a write to its line is tracked.
 2. A miss whose line has write-back entries takes its fill from the youngest of them when that entry holds the whole line with every strobe set and its W has not been accepted yet, and then reads no memory. Otherwise it waits until every write to the line has its B and then reads memory. An entry matched for forwarding is pinned from the T2 match until the copy is done. Its W may be sent meanwhile, but the entry is not freed or reused before the copy.
 
-A memory read error goes back to the requesters as described above. Read errors are logged as ``KN_ERR_MEM_RD`` and write errors as ``KN_ERR_MEM_WR``, both with the line address.
+A memory read error goes back to the requesters as described above. Read errors are logged as ``KN_ERR_MEM_RD`` and write errors as ``KN_ERR_MEM_WR``, both with the line address. A read error is queued in the cycle after its R beat, when ``kn_mshr`` returns the line from its record copy, so an R beat is taken only while the read-error queue (2 deep) has room for it and for the error of the cycle before.
 
-The line address of a tracked write is held once, in the tracking table, which stays in flops because the T2 lookup, the read check and the chain search all compare it every cycle. The line data and strobes sit in the write-back RAM.
+The line address of a tracked write is held once, in the tracking table, which stays in flops because the T2 lookup, the read check and the chain search all compare it every cycle. The line data and strobes sit in the write-back RAM. Its one read port serves W and the forward copies, alternating when both wait. A W beat is shown straight from the RAM's read register, and the next W is read in the cycle in which WREADY takes the beat, so back-to-back writes go out one per cycle with no W queue. A forward copy may take the port while a W beat still waits for WREADY. The beat then moves into a spill register first, so a forward never waits for the memory to accept W.
 
 The memory byte counters of the 64 partitions count lines in two 64 x 42-bit RAMs, one for AR and one for AW handshakes, so two events in one cycle never compete for a port. Each handshake is registered, reads its partition's row in the next cycle and writes the row plus one in the cycle after. When the previous event wrote the same row in the cycle of the read, its sum is taken instead of the RAM data. A row that was never written since reset reads as zero, so the RAMs need no clearing. A status read of MEM_BYTES uses both read ports in a cycle in which no event reads, takes the sum written in that cycle where it hits the same row, and returns the two counts added, as bytes, in the cycle after. While a status read waits for its cycle, ``kn_mem`` raises no new ARVALID or AWVALID (one already raised stays), so traffic delays the read by at most a few cycles.
 

@@ -884,15 +884,26 @@ module kn_mshr_formal
 
       // Request register
       if (u_mshr.req_valid_q) begin
-        assert (32'(u_mshr.req_q.idx) < NUM);
+        assert (32'(u_mshr.mshr_mem_req_o.idx) < NUM);
         assert (st[u_mshr.req_idx] == StReq);
-        assert (u_mshr.req_q.line == rec[u_mshr.req_idx].line);
-        assert (u_mshr.req_q.fwd == rec[u_mshr.req_idx].fwd);
-        assert (u_mshr.req_q.fwd_idx == rec[u_mshr.req_idx].fwd_idx);
-        assert (!u_mshr.req_q.own_trk);
+        assert (u_mshr.mshr_mem_req_o.line == rec[u_mshr.req_idx].line);
+        assert (u_mshr.mshr_mem_req_o.fwd == rec[u_mshr.req_idx].fwd);
+        assert (u_mshr.mshr_mem_req_o.fwd_idx == rec[u_mshr.req_idx].fwd_idx);
+        assert (!u_mshr.mshr_mem_req_o.own_trk);
       end
       for (int i = 0; i < NUM; i++) begin
         if (st[i] == StReq) assert (u_mshr.req_valid_q && u_mshr.req_idx == entry_t'(i));
+      end
+
+      // The request copy of the record holds what the request reads
+      for (int i = 0; i < NUM; i++) begin
+        if (mv[i]) begin
+          kn_mshr_alloc_t copy;
+          copy = u_mshr.g_record_copy[1].u_record_ram.array_q[i];
+          assert (copy.line == rec[i].line && copy.part == rec[i].part);
+          assert (copy.fwd == rec[i].fwd && copy.fwd_idx == rec[i].fwd_idx);
+          assert (copy.wr_reserved == rec[i].wr_reserved && copy.wr_trk_idx == rec[i].wr_trk_idx);
+        end
       end
 
       // Reads: queued for AR, then outstanding, one place per entry
@@ -927,9 +938,9 @@ module kn_mshr_formal
         assert (st[u_mem.u_wr.fwd_fill_o.mshr[EntryW-1:0]] == StMem);
         assert (rec[u_mem.u_wr.fwd_fill_o.mshr[EntryW-1:0]].fwd);
       end
-      if (u_mshr.req_valid_q && u_mshr.req_q.fwd) begin
-        assert (!(u_mem.u_wr.fwd_inflight_q && u_mem.u_wr.fwd_inflight_mshr_q == u_mshr.req_q.idx));
-        assert (!(u_mem.u_wr.fwd_valid_q && u_mem.u_wr.fwd_fill_o.mshr == u_mshr.req_q.idx));
+      if (u_mshr.req_valid_q && u_mshr.mshr_mem_req_o.fwd) begin
+        assert (!(u_mem.u_wr.fwd_inflight_q && u_mem.u_wr.fwd_inflight_mshr_q == u_mshr.mshr_mem_req_o.idx));
+        assert (!(u_mem.u_wr.fwd_valid_q && u_mem.u_wr.fwd_fill_o.mshr == u_mshr.mshr_mem_req_o.idx));
       end
       for (int m = 0; m < NUM; m++) begin
         if (st[m] == StMem && rec[m].fwd) begin

@@ -109,7 +109,8 @@ module kn_mem
     output logic                         mem_mshr_req_blocked_o,
     output logic         [KN_MSHR_W-1:0] mem_mshr_fill_idx_o,
 
-    // Line of the MSHR named by an R beat, for the read error record
+    // Line of the MSHR named by an R beat, for the read error record; the
+    // line comes back in the next cycle
     output logic [KN_MSHR_W-1:0] mem_mshr_line_idx_o,
     input  logic [KN_LINE_W-1:0] mshr_mem_line_i
 );
@@ -256,14 +257,14 @@ module kn_mem
 
   // Fill port. A source that was offered and not taken keeps the port, so the
   // fill does not change under kn_data.
-  logic rd_err_full;
+  logic rd_err_room;
   logic r_offer;
   logic fill_from_fwd;
   logic fill_fire;
   logic fill_held_q;
   logic fill_held_fwd_q;
 
-  assign r_offer = ready_en_q && m_axi_rvalid_i && !rd_err_full;
+  assign r_offer = ready_en_q && m_axi_rvalid_i && rd_err_room;
   assign fill_from_fwd = fill_held_q ? fill_held_fwd_q : fwd_valid;
   assign mem_data_fill_valid_o = fill_from_fwd ? fwd_valid : r_offer;
   assign mem_data_fill_o = fill_from_fwd ? fwd_fill : '{
@@ -271,7 +272,7 @@ module kn_mem
           resp: kn_resp_e'(m_axi_rresp_i),
           data: m_axi_rdata_i
       };
-  assign m_axi_rready_o = ready_en_q && data_mem_fill_ready_i && !fill_from_fwd && !rd_err_full;
+  assign m_axi_rready_o = ready_en_q && data_mem_fill_ready_i && !fill_from_fwd && rd_err_room;
   assign fill_fire = mem_data_fill_valid_o && data_mem_fill_ready_i;
   assign fwd_take = fill_fire && fill_from_fwd;
 
@@ -289,8 +290,17 @@ module kn_mem
   assign mem_mshr_fill_idx_o = mem_data_fill_o.mshr;
   assign mem_mshr_line_idx_o = KN_MSHR_W'(m_axi_rid_i);
 
-  // Error records, one queue per channel so that both can report in a cycle
+  // Error records, one queue per channel so that both can report in a cycle.
+  // A read error is queued in the cycle after its R beat, when kn_mshr
+  // returns the line, so an R beat is taken only while the queue has room
+  // for it behind the error still on its way.
+  localparam int unsigned ErrDepth = 2;
+  localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
+
   logic r_err;
+  logic r_err_q;
+  kn_resp_e r_err_resp_q;
+  logic [ErrCountW-1:0] rd_err_count;
   logic rd_err_empty;
   logic wr_err_full;
   logic wr_err_empty;
@@ -303,14 +313,27 @@ module kn_mem
   logic err_held_rd_q;
 
   assign r_err = m_axi_rvalid_i && m_axi_rready_o && (m_axi_rresp_i != KN_RESP_OKAY);
+  assign rd_err_room = (32'(rd_err_count) + 32'(r_err_q)) < ErrDepth;
   assign b_enable = ready_en_q && !wr_err_full;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_err_q <= 1'b0;
+      r_err_resp_q <= KN_RESP_OKAY;
+    end else begin
+      r_err_q <= r_err;
+      if (r_err) begin
+        r_err_resp_q <= kn_resp_e'(m_axi_rresp_i);
+      end
+    end
+  end
 
   always_comb begin
     rd_err_in = '0;
     rd_err_in.kind = KN_ERR_MEM_RD;
     rd_err_in.set = KN_SET_W_MAX'(mshr_mem_line_i[SET_W-1:0]);
     rd_err_in.line = mshr_mem_line_i;
-    rd_err_in.resp = kn_resp_e'(m_axi_rresp_i);
+    rd_err_in.resp = r_err_resp_q;
     wr_err_in = '0;
     wr_err_in.kind = KN_ERR_MEM_WR;
     wr_err_in.set = KN_SET_W_MAX'(b_err_line[SET_W-1:0]);
@@ -320,19 +343,19 @@ module kn_mem
 
   kn_fifo #(
       .WIDTH($bits(kn_err_t)),
-      .DEPTH(2)
+      .DEPTH(ErrDepth)
   ) u_rd_err_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (r_err),
+      .push_i (r_err_q),
       .data_i (rd_err_in),
-      .full_o (rd_err_full),
+      // verilator lint_off PINCONNECTEMPTY
+      .full_o (),
+      // verilator lint_on PINCONNECTEMPTY
       .pop_i  (err_from_rd && err_mem_ready_i && !rd_err_empty),
       .data_o (rd_err_head),
       .empty_o(rd_err_empty),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o()
-      // verilator lint_on PINCONNECTEMPTY
+      .count_o(rd_err_count)
   );
 
   kn_fifo #(

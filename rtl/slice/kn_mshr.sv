@@ -8,7 +8,9 @@
 // starts the fill merge we walk the secondary list out of a small RAM, one
 // element per cycle, and keep the tail open while an op that may still append
 // is in T3 or T4. The entry retires after the merge, or after the invalidation
-// that follows a failed fill has committed.
+// that follows a failed fill has committed. Fields that are searched stay in
+// flops; the fields read by entry index come from copies of the record in RAM,
+// one per read point, each read a cycle before its reader needs it.
 module kn_mshr
   import kn_pkg::*;
   import kn_mshr_pkg::*;
@@ -77,7 +79,8 @@ module kn_mshr
     input logic                 mem_mshr_trk_freed_i,
     input logic [KN_LINE_W-1:0] mem_mshr_trk_freed_line_i,
 
-    // Line of an entry, for the memory read error record
+    // Line of an entry, for the memory read error record, a cycle after
+    // the fill that names it
     input  logic [KN_MSHR_W-1:0] mem_mshr_line_idx_i,
     output logic [KN_LINE_W-1:0] mshr_mem_line_o
 );
@@ -141,6 +144,34 @@ module kn_mshr
 
   assign mshr_tagpipe_alloc_idx_t4_o  = KN_MSHR_W'(alloc_idx);
   assign mshr_tagpipe_free_count_t2_o = free_count_q;
+
+  // Record copies in RAM, one per read point, written at allocation
+  localparam int unsigned CopyInfo = 0;
+  localparam int unsigned CopyRequest = 1;
+  localparam int unsigned CopyRetire = 2;
+  localparam int unsigned CopyInval = 3;
+  localparam int unsigned CopyMemLine = 4;
+  localparam int unsigned Copies = 5;
+
+  logic [Copies-1:0] copy_re;
+  entry_idx_t [Copies-1:0] copy_raddr;
+  kn_mshr_alloc_t [Copies-1:0] copy_rdata;
+
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_record_copy
+    kn_ram_1r1w #(
+        .DEPTH(NUM_ENTRIES),
+        .WIDTH($bits(kn_mshr_alloc_t))
+    ) u_record_ram (
+        .clk_i     (clk_i),
+        .pwr_down_i(1'b0),
+        .we_i      (tagpipe_mshr_alloc_t4_i),
+        .waddr_i   (alloc_idx),
+        .wdata_i   (tagpipe_mshr_alloc_info_t4_i),
+        .re_i      (copy_re[copy]),
+        .raddr_i   (copy_raddr[copy]),
+        .rdata_o   (copy_rdata[copy])
+    );
+  end
 
   // T2 line and set lookup
   logic [NUM_ENTRIES-1:0] line_hit;
@@ -349,6 +380,8 @@ module kn_mshr
   // The walk reads the entry from the cycle after its start. A start in the
   // cycle of the previous walk's last pop must not change what that pop sees.
   assign info_idx = merge_idx_q;
+  assign copy_re[CopyInfo] = data_mshr_merge_start_i;
+  assign copy_raddr[CopyInfo] = merge_start_idx;
 
   // Closed lists wait here for their bank write, so the next walk can start
   // in the cycle of the closing pop. Done and error name the oldest of them.
@@ -375,19 +408,24 @@ module kn_mshr
   );
 
   always_comb begin
-    mshr_data_info_o.line = record_q[info_idx].line;
-    mshr_data_info_o.way = record_q[info_idx].way;
-    mshr_data_info_o.no_alloc = record_q[info_idx].no_alloc;
-    mshr_data_info_o.part = record_q[info_idx].part;
+    mshr_data_info_o.line = copy_rdata[CopyInfo].line;
+    mshr_data_info_o.way = copy_rdata[CopyInfo].way;
+    mshr_data_info_o.no_alloc = copy_rdata[CopyInfo].no_alloc;
+    mshr_data_info_o.part = copy_rdata[CopyInfo].part;
     mshr_data_info_o.count = count_q[info_idx];
-    mshr_data_info_o.wr_reserved = record_q[info_idx].wr_reserved;
-    mshr_data_info_o.wr_wb_idx = record_q[info_idx].wr_wb_idx;
-    mshr_data_info_o.wr_trk_idx = record_q[info_idx].wr_trk_idx;
+    mshr_data_info_o.wr_reserved = copy_rdata[CopyInfo].wr_reserved;
+    mshr_data_info_o.wr_wb_idx = copy_rdata[CopyInfo].wr_wb_idx;
+    mshr_data_info_o.wr_trk_idx = copy_rdata[CopyInfo].wr_trk_idx;
   end
 
-  // Request register toward kn_mem
+  // Request register toward kn_mem. A granted entry's request is read from
+  // its record copy; a request loaded at allocation is held whole, because
+  // the copy is written in that very cycle.
   logic req_valid_q;
-  kn_mshr_req_t req_q;
+  logic req_from_copy_q;
+  entry_idx_t req_idx_q;
+  kn_mshr_req_t req_alloc_q;
+  kn_mshr_req_t req_out;
   entry_idx_t req_idx;
   logic req_done;
   logic req_slot_free;
@@ -396,10 +434,9 @@ module kn_mshr
   logic issue_load;
   logic alloc_load;
   entry_idx_t grant_idx;
-  kn_mshr_req_t grant_req;
   kn_mshr_req_t alloc_req;
 
-  assign req_idx = req_q.idx[EntryW-1:0];
+  assign req_idx = req_idx_q;
   assign req_done = req_valid_q && (mem_mshr_req_ready_i || mem_mshr_req_blocked_i);
   assign req_slot_free = !req_valid_q || req_done;
 
@@ -443,30 +480,43 @@ module kn_mshr
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign grant_req = request_of(record_q[grant_idx], grant_idx);
   assign alloc_req = request_of(tagpipe_mshr_alloc_info_t4_i, alloc_idx);
   assign issue_load = req_slot_free && (issue_pending != '0);
   assign alloc_needs_req = tagpipe_mshr_alloc_t4_i;
   assign alloc_load = req_slot_free && !issue_load && alloc_needs_req;
 
+  assign copy_re[CopyRequest] = issue_load;
+  assign copy_raddr[CopyRequest] = grant_idx;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
+      req_from_copy_q <= 1'b0;
+      req_idx_q <= '0;
     end else if (req_slot_free) begin
       req_valid_q <= issue_load || alloc_load;
+      if (issue_load) begin
+        req_from_copy_q <= 1'b1;
+        req_idx_q <= grant_idx;
+      end else if (alloc_load) begin
+        req_from_copy_q <= 1'b0;
+        req_idx_q <= alloc_idx;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_load) begin
-      req_q <= grant_req;
-    end else if (alloc_load) begin
-      req_q <= alloc_req;
+    if (alloc_load) begin
+      req_alloc_q <= alloc_req;
     end
   end
 
+  always_comb begin
+    req_out = req_from_copy_q ? request_of(copy_rdata[CopyRequest], req_idx_q) : req_alloc_q;
+    req_out.idx = KN_MSHR_W'(req_idx_q);
+  end
   assign mshr_mem_req_valid_o = req_valid_q;
-  assign mshr_mem_req_o = req_q;
+  assign mshr_mem_req_o = req_out;
 
   // Parked reads that a completed write to their line releases
   logic [NUM_ENTRIES-1:0] park_release;
@@ -494,6 +544,8 @@ module kn_mshr
   end
 
   assign inval_load = !inval_valid_q && (inval_pending != '0);
+  assign copy_re[CopyInval] = inval_load;
+  assign copy_raddr[CopyInval] = inval_pick;
 
   kn_rr_arb #(
       .N(NUM_ENTRIES)
@@ -529,10 +581,10 @@ module kn_mshr
   always_comb begin
     mshr_ingress_inval_op_o = '0;
     mshr_ingress_inval_op_o.op = KN_OP_FILL_INVAL;
-    mshr_ingress_inval_op_o.line = record_q[inval_idx_q].line;
-    mshr_ingress_inval_op_o.part = record_q[inval_idx_q].part;
+    mshr_ingress_inval_op_o.line = copy_rdata[CopyInval].line;
+    mshr_ingress_inval_op_o.part = copy_rdata[CopyInval].part;
     mshr_ingress_inval_op_o.by_way = 1'b1;
-    mshr_ingress_inval_op_o.way = record_q[inval_idx_q].way;
+    mshr_ingress_inval_op_o.way = copy_rdata[CopyInval].way;
     mshr_ingress_inval_op_o.mshr = KN_MSHR_W'(inval_idx_q);
   end
 
@@ -544,7 +596,6 @@ module kn_mshr
   entry_idx_t retire_pick;
   logic retire_q;
   entry_idx_t retire_idx_q;
-  logic [KN_LINE_W-1:0] retire_line_q;
   logic merge_retire;
   logic merge_inval;
 
@@ -585,15 +636,12 @@ module kn_mshr
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (retire_now) begin
-      retire_line_q <= record_q[retire_pick].line;
-    end
-  end
+  assign copy_re[CopyRetire] = retire_now;
+  assign copy_raddr[CopyRetire] = retire_pick;
 
   assign mshr_tagpipe_retire_o = retire_q;
   assign mshr_tagpipe_retire_idx_o = KN_MSHR_W'(retire_idx_q);
-  assign mshr_tagpipe_retire_line_o = retire_line_q;
+  assign mshr_tagpipe_retire_line_o = copy_rdata[CopyRetire].line;
 
   // Entry next state
   always_comb begin
@@ -689,6 +737,10 @@ module kn_mshr
     end
   end
 
-  assign mshr_mem_line_o = record_q[mem_mshr_line_idx_i[EntryW-1:0]].line;
+  // Line of the R beat taken as a fill, for kn_mem's error record in the
+  // next cycle
+  assign copy_re[CopyMemLine] = mem_mshr_fill_i;
+  assign copy_raddr[CopyMemLine] = mem_mshr_line_idx_i[EntryW-1:0];
+  assign mshr_mem_line_o = copy_rdata[CopyMemLine].line;
 
 endmodule
