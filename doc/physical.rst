@@ -259,16 +259,16 @@ macros.
      - 404
      - ``make synth UNIT=kn_tagpipe SIZE=layout``
    * - ``kn_mshr``
-     - 102,434 (4)
-     - 12,991
-     - 209
-     - 1,216
+     - 67,218 (14)
+     - 11,851
+     - 177
+     - 924
      - ``make synth UNIT=kn_mshr SIZE=layout``
    * - ``kn_mem``
-     - 89,135 (9)
-     - 14,202
-     - 198
-     - 907
+     - 83,393 (9)
+     - 13,383
+     - 225
+     - 1,022
      - ``make synth UNIT=kn_mem SIZE=layout``
    * - ``kn_data``
      - 225,345 (192)
@@ -349,10 +349,10 @@ the layout one only in the request-side credits and valids of sixteen slices,
 and its run took 7 minutes with a peak of 0.6 GB. The acknowledgement lane of
 ``kn_dist_rsp`` has not been synthesized at the full size.
 
-The record table of ``kn_mshr`` is a packed array, so the unit synthesizes
-with the flow's stock memory limit. Its run took 81 minutes with a peak of
-1.0 GB on a machine loaded about five times over, and the ``kn_mem`` run
-took 16 minutes with a peak of 0.8 GB. ``kn_mem`` grew from 86,389 cells when
+The searched fields of the ``kn_mshr`` records are a packed array of flops and
+the fields read by index come from five ``kn_ram_1r1w`` copies. Its run took
+15 minutes with a peak of 0.8 GB on a machine loaded about four times over,
+and the ``kn_mem`` run took 8 minutes with a peak of 0.8 GB. ``kn_mem`` grew from 86,389 cells when
 its byte counters moved from one 64 x 42-bit flop table into two RAMs, one
 per channel: each RAM is under the 4,096 bits that the ASAP7 wrapper maps to
 macros, so both are flops, twice the bits of the old table.
@@ -485,41 +485,41 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``u_atomic.rank_q``
      - deferred monitor update through the monitor pick and the rank update (worst flop-to-flop path)
    * - ``kn_mshr``
-     - 209
-     - 13
-     - ``tagpipe_mshr_line_t2_i[15]``
-     - ``mshr_tagpipe_sec_count_t2_o[3]``
-     - 64-entry line CAM into the secondary count, combinational to T2
+     - 177
+     - 15
+     - ``tagpipe_mshr_line_t2_i[34]``
+     - ``mshr_tagpipe_wr_reserved_t2_o``
+     - 64-entry line CAM into the write-reservation flag of the hit, combinational to T2
    * - ``kn_mshr``
-     - 211
+     - 187
      - 14
-     - ``tagpipe_mshr_line_t2_i[13]``
-     - ``mshr_tagpipe_idx_t2_o[2]``
-     - the same CAM into the index encoder
+     - ``tagpipe_mshr_line_t2_i[34]``
+     - ``mshr_tagpipe_sec_count_t2_o[3]``
+     - the same CAM into the secondary count
    * - ``kn_mshr``
-     - 258
+     - 200
      - 14
      - ``tagpipe_mshr_line_t2_i[15]``
      - ``mshr_tagpipe_sec_full_t2_o``
      - the same CAM into the full flag of the secondary list
    * - ``kn_mem``
-     - 198
-     - 15
-     - ``tagpipe_mem_line_t2_i[13]``
-     - ``mem_tagpipe_wb_fwd_idx_t2_o[0]``
+     - 225
+     - 14
+     - ``tagpipe_mem_line_t2_i[0]``
+     - ``mem_tagpipe_wb_fwd_idx_t2_o[2]``
      - write-tracking compare for read-after-evict forwarding into the youngest-entry index
    * - ``kn_mem``
-     - 210
+     - 254
      - 14
-     - ``tagpipe_mem_line_t2_i[13]``
+     - ``tagpipe_mem_line_t2_i[34]``
      - ``mem_tagpipe_wb_fwd_t2_o``
      - the same compare into the forward flag
    * - ``kn_mem``
-     - 220
+     - 269
      - 13
-     - ``tagpipe_mem_line_t2_i[13]``
-     - ``mem_tagpipe_trk_hit_t2_o``
-     - the same compare into the tracked-line hit
+     - ``mshr_mem_req_i[21]``
+     - ``mem_mshr_req_ready_o``
+     - read check of the MSHR request against the tracked lines into the request ready
    * - ``kn_dist_port``
      - 266
      - 29
@@ -605,11 +605,11 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 134,051
      - 18,385 flops. The breakdown that follows was measured on an earlier state of 161,684 cells, before the hit and miss counts moved to a RAM, with 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero but kept, because the forwarding loop hides that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, then a 64-entry ``kn_ram_1r1w`` below the macro size and now plain flops, because every entry is compared in T2)
    * - ``kn_mshr``
-     - 101,894
-     - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits) with 18,134 buffers on the record bits, the 64 records (most of the 4,784 flops), and the multiplexers that read a record by index for the merge, the memory request, the invalidation, the retirement and the error record
+     - 67,218
+     - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits), to which we attribute most of the 26,040 AO221, AO32, AO22 and OR4 cells, 12,915 buffers, and the searched record fields in flops (line, way, no-allocate, partition, stash and write reservation, 3,520 of the 3,648 flops without reset). The readers that take a record by index now read their own RAM copy (five copies of 64 x 74 bits, ten fakeregfile_64x64 macros) instead of a 64-to-1 multiplexer each, which took the unit from 102,434 cells
    * - ``kn_mem``
-     - 89,135
-     - the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the per-partition byte counters (two 64 x 42-bit RAMs, 5,376 flops, because the ASAP7 wrapper keeps arrays under 4,096 bits in flops) and the W FIFO (1,761 flops)
+     - 83,393
+     - 10,956 flops without reset, each with its enable logic: the per-partition byte counters (two 64 x 42-bit RAMs, 5,376 flops, because the ASAP7 wrapper keeps arrays under 4,096 bits in flops), the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the forward copy register (520 flops) and the W spill register (576 flops). The W FIFO of 1,761 flops is gone, because W is now shown from the write-back RAM's read register, which took the unit from 89,135 cells
    * - ``kn_ingress``
      - 39,715
      - the per-port two-line data FIFOs (2,304 flops), the regulator's rate and burst RAM (1,536 bits, below the macro size, so flops) and the 64 bucket balances (1,024 flops). The buckets share one refill adder and one decrement.
