@@ -109,8 +109,8 @@ module kn_mem
     output logic                         mem_mshr_req_blocked_o,
     output logic         [KN_MSHR_W-1:0] mem_mshr_fill_idx_o,
 
-    // Line of the MSHR named by an R beat, for the read error record; the
-    // line comes back in the next cycle
+    // Line of the MSHR named by an R beat, for the read error record. The
+    // line comes back in the next cycle.
     output logic [KN_MSHR_W-1:0] mem_mshr_line_idx_o,
     input  logic [KN_LINE_W-1:0] mshr_mem_line_i
 );

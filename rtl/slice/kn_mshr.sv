@@ -9,7 +9,7 @@
 // element per cycle, and keep the tail open while an op that may still append
 // is in T3 or T4. The entry retires after the merge, or after the invalidation
 // that follows a failed fill has committed. Fields that are searched stay in
-// flops; the fields read by entry index come from copies of the record in RAM,
+// flops. The fields read by entry index come from copies of the record in RAM,
 // one per read point, each read a cycle before its reader needs it.
 module kn_mshr
   import kn_pkg::*;
@@ -419,7 +419,7 @@ module kn_mshr
   end
 
   // Request register toward kn_mem. A granted entry's request is read from
-  // its record copy; a request loaded at allocation is held whole, because
+  // its record copy. A request loaded at allocation is held whole, because
   // the copy is written in that very cycle.
   logic req_valid_q;
   logic req_from_copy_q;
