@@ -147,10 +147,10 @@ The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), writt
      - Fields used
    * - Fill merge (``mshr_data_info_o``)
      - merge start
-     - line, way, no-allocate, partition, write reservation
+     - line, way, no-allocate, partition, write reservation with its write-back and tracking entries
    * - Memory request
      - arbitration grant of a waiting entry
-     - line, partition, forward and its entry, own tracking entry
+     - line, partition, forward with its write-back entry, write reservation with its tracking entry
    * - Retirement event
      - retirement pick
      - line
