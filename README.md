@@ -50,7 +50,7 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
-- Area: five units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (134,051), kn_mshr (67,218), kn_mem (83,393), kn_data (225,345) and kn_dist, which is to be laid out as its replicated part kn_dist_port (42,547 cells for one port, 2,547 over the limit) and its response buffer part kn_dist_rsp (8,525 cells and 18 macros for the read-line lane). kn_csr, kn_maint and kn_ingress are laid out and signed off on the current RTL (*Synthesis and layout*; kn_ingress with 12.9 ps of setup slack at the slow corner). The first layout of kn_dist_rsp (8,525 cells with 18 macros) stopped in global routing after hold repair had added 1,770 buffers and still left 85 ps of hold violation at the write data pins of its RAM macros, which take the arriving flit straight from the ports; the port delays refer to a register's clock pin, and the macros sit on a later branch of the clock tree. kn_ingress needed a second layout: the first, with the ports timed from the ideal clock edge, stopped at clock tree synthesis after 8,855 hold buffers. The largest remaining contributors are the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr, which the tag pipeline reads whole in T2 for its tag repair (a version that encodes the pending entry of each way and reads its fields through one mux per way synthesized larger, 145,950 cells with -151 ps of slack, and was not kept; the record fields read by index now come from five RAM copies, which took kn_mshr from 102,434 cells), the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro) and its write-tracking table with three line compares per entry (showing W from the write-back RAM's read register instead of a W FIFO took kn_mem from 89,135 cells), and the reorder-buffer logic of kn_dist_port, its largest part (per-slot flags, IDs and links, the tail-search compares and the 128-way start arbiter).
+- Area: five units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (134,051), kn_mshr (67,218), kn_mem (83,393), kn_data (225,345) and kn_dist, which is to be laid out as its replicated part kn_dist_port (42,547 cells for one port, 2,547 over the limit) and its response buffer part kn_dist_rsp (8,525 cells and 18 macros for the read-line lane). kn_csr, kn_maint and kn_ingress are laid out and signed off on the current RTL (*Synthesis and layout*; kn_ingress with 12.9 ps of setup slack at the slow corner). The first layout of kn_dist_rsp (8,525 cells with 18 macros) stopped in global routing after hold repair had added 1,770 buffers and still left 85 ps of hold violation at the write data pins of its RAM macros, which take the arriving flit straight from the ports; the port delays refer to a register's clock pin, and the macros sit on a later branch of the clock tree. kn_ingress needed a second layout: the first, with the ports timed from the ideal clock edge, stopped at clock tree synthesis after 8,855 hold buffers. The largest remaining contributors are the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr, which the tag pipeline reads whole in T2 for its tag repair (about 36,000 of the unit's 67,218 cells: a `make synth UNIT=kn_mshr SIZE=layout` of a copy with those repair outputs tied to zero gave 31,019 cells; a version that encodes the pending entry of each way and reads its fields through one mux per way synthesized larger, 145,950 cells with -151 ps of slack, and was not kept; the record fields read by index now come from five RAM copies, which took kn_mshr from 102,434 cells), the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro) and its write-tracking table with three line compares per entry (showing W from the write-back RAM's read register instead of a W FIFO took kn_mem from 89,135 cells), and the reorder-buffer logic of kn_dist_port, its largest part (per-slot flags, IDs and links, the tail-search compares and the 128-way start arbiter).
 - kn_dist at the full size has not been synthesized as a whole; one full-size kn_dist_port is 43,983 cells (`make synth UNIT=kn_dist_port SIZE=full`). Its response buffers are now one 1R1W RAM per slice and lane in kn_dist_rsp, shared by the ports, because a slice sends at most one flit per cycle on a lane while a port can receive from every slice at once. The read-line RAM of a slice (40 x 521 bits) tiles nine fakeregfile_64x64 macros, but the acknowledgement RAM (40 x 72 bits, mostly the 64-bit atomic result) is under the 4,096 bits at which the ASAP7 wrapper uses a macro, so the 16 slices keep 46,080 acknowledgement bits in flops, as many as the per-port buffers held before. The read-line part alone (`make synth UNIT=kn_dist_rsp SIZE=full`) is 139,626 cells with 144 macros and meets the clock with 461 ps. The acknowledgement lane has not been synthesized at the full size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
 - Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 253 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 177 ps (`make synth UNIT=kn_mshr SIZE=layout`), and kn_mem with 225 ps (`make synth UNIT=kn_mem SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, which has not been made.
