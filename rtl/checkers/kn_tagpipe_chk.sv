@@ -212,6 +212,7 @@ module kn_tagpipe_chk
   // the miss that allocated its MSHR
   longint unsigned cycle_q;
   longint unsigned alloc_cycle[KN_MSHRS];
+  longint unsigned defer_cycle_q;
   longint unsigned apply_cycle_q;
   longint unsigned last_set[int unsigned];
   longint unsigned set_cycle;
@@ -223,7 +224,8 @@ module kn_tagpipe_chk
     end else begin
       cycle_q <= cycle_q + 1;
       if (dec_t4_q.mshr_alloc && dec_t4_q.mon_defer_set) alloc_cycle[mshr_alloc_idx_t4] <= cycle_q;
-      if (mshr_retire) apply_cycle_q <= alloc_cycle[mshr_retire_idx];
+      if (mshr_retire) defer_cycle_q <= alloc_cycle[mshr_retire_idx];
+      apply_cycle_q <= defer_cycle_q;
     end
   end
 

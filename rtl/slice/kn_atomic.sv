@@ -1,18 +1,19 @@
 // Exclusive monitors: 64 entries keyed by request port and AXI ID, each
-// holding one line. T2 looks them up, T3 corrects the lookup against the
-// updates in T4 and T5, and T4 commits. A set reuses the pair's own entry,
-// else a free one, else the least recently set entry, tracked by a rank per
-// entry (0 is the oldest).
+// holding one line. T2 compares every entry's line and pair once, T3 and T4
+// carry the two compare vectors and correct them by the update made in the
+// cycle before, the T3 check applies the updates in T4 and T5, and T4
+// commits. A set reuses the pair's own entry, else a free one, else the
+// least recently set entry, tracked by a rank per entry (0 is the oldest).
 //
 // An update that depends on a fill is deferred to the fill. An MSHR
 // remembers whether its primary is an exclusive read (set) and whether a
 // write, atomic or stash was allocated or merged into it (clear), and we
-// apply both when the entry retires after a good fill, set first. The cycle
-// before, busy_t3_o makes T3 replay any operation that would update a
-// monitor, so the deferred update takes the T4 slot alone. While a deferred
-// set of a pair is pending, pair_busy_t3_o makes T3 replay every exclusive
-// access of that pair, so a later set of the pair by a hit can never be
-// overwritten by the older deferred one.
+// apply both when the entry retires after a good fill, set first. The
+// deferred update uses the T2 compares in the retirement cycle and reaches
+// the T4 slot two cycles later. While a deferred set of a pair is pending,
+// pair_busy_t3_o makes T3 replay every exclusive access of that pair, so a
+// later set of the pair by a hit can never be overwritten by the older
+// deferred one.
 module kn_atomic
   import kn_pkg::*;
 (
@@ -76,14 +77,6 @@ module kn_atomic
 
   assign valid_o = valid_q;
 
-  // Lookup
-  always_comb begin
-    for (int unsigned mon = 0; mon < KN_EXCL_MONS; mon++) begin
-      match_t2_o[mon] = valid_q[mon] && (port_q[mon] == port_t2_i) && (id_q[mon] == id_t2_i)
-          && (line_q[mon] == line_t2_i);
-    end
-  end
-
   // Deferred updates per MSHR: set and clear flags and the pair of the
   // exclusive read in flops. A set stays pending for its pair until the
   // entry retires, whatever the fill outcome.
@@ -92,6 +85,7 @@ module kn_atomic
   logic [KN_MSHRS-1:0] fill_ok_q;
   logic [KN_MSHRS-1:0] set_pending_q;
   logic [KN_MSHRS-1:0][PairW-1:0] defer_pair_q;
+  logic [PairW-1:0] retire_pair;
   logic defer_due;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,6 +121,10 @@ module kn_atomic
     end
   end
 
+  assign retire_pair = defer_pair_q[retire_idx_i];
+  assign defer_due = retire_i && fill_ok_q[retire_idx_i]
+      && (defer_set_q[retire_idx_i] || defer_clear_q[retire_idx_i]);
+
   // Pending deferred set of the pair in T2, corrected in T3 by the sets
   // recorded from T4 and T5
   logic pair_pending_t2;
@@ -161,10 +159,34 @@ module kn_atomic
       || (alloc_t4_i && alloc_set_t4_i && ({port_t4_i, id_t4_i} == {port_t3_i, id_t3_i}))
       || (defer_set_t5_q && (defer_pair_t5_q == {port_t3_i, id_t3_i}));
 
-  assign defer_due = retire_i && fill_ok_q[retire_idx_i]
-      && (defer_set_q[retire_idx_i] || defer_clear_q[retire_idx_i]);
-  assign busy_t3_o = defer_due;
+  // One set of line and pair compares, made in T2. A deferred update due
+  // at a retirement takes the compares from the operation then in T2 and
+  // follows it down the pipe to the T4 slot. That operation reaches T3 with
+  // its lookup lost, so busy_t3_o makes T3 replay it if it depends on the
+  // monitors, and the T4 slot in the next cycle is the deferred update's.
+  logic [KN_LINE_W-1:0] compare_line_t2;
+  logic [PairW-1:0] compare_pair_t2;
+  logic [KN_EXCL_MONS-1:0] line_eq_t2;
+  logic [KN_EXCL_MONS-1:0] pair_eq_t2;
 
+  assign compare_line_t2 = defer_due ? retire_line_i : line_t2_i;
+  assign compare_pair_t2 = defer_due ? retire_pair : {port_t2_i, id_t2_i};
+
+  always_comb begin
+    for (int unsigned mon = 0; mon < KN_EXCL_MONS; mon++) begin
+      line_eq_t2[mon] = line_q[mon] == compare_line_t2;
+      pair_eq_t2[mon] = {port_q[mon], id_q[mon]} == compare_pair_t2;
+    end
+  end
+
+  assign match_t2_o = valid_q & line_eq_t2 & pair_eq_t2;
+
+  // Deferred update in T3, then in the T4 slot
+  logic defer_t3_q;
+  logic defer_set_t3_q;
+  logic defer_clear_t3_q;
+  logic [KN_LINE_W-1:0] defer_line_t3_q;
+  logic [PairW-1:0] defer_pair_t3_q;
   logic apply_q;
   logic apply_set_q;
   logic apply_clear_q;
@@ -173,19 +195,76 @@ module kn_atomic
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      defer_t3_q <= 1'b0;
       apply_q <= 1'b0;
     end else begin
-      apply_q <= defer_due;
+      defer_t3_q <= defer_due;
+      apply_q <= defer_t3_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (defer_due) begin
-      apply_set_q   <= defer_set_q[retire_idx_i];
-      apply_clear_q <= defer_clear_q[retire_idx_i];
-      apply_line_q  <= retire_line_i;
-      apply_pair_q  <= defer_pair_q[retire_idx_i];
+      defer_set_t3_q   <= defer_set_q[retire_idx_i];
+      defer_clear_t3_q <= defer_clear_q[retire_idx_i];
+      defer_line_t3_q  <= retire_line_i;
+      defer_pair_t3_q  <= retire_pair;
     end
+    if (defer_t3_q) begin
+      apply_set_q   <= defer_set_t3_q;
+      apply_clear_q <= defer_clear_t3_q;
+      apply_line_q  <= defer_line_t3_q;
+      apply_pair_q  <= defer_pair_t3_q;
+    end
+  end
+
+  assign busy_t3_o = defer_t3_q;
+
+  // Compare vectors of the item in T3 (the operation or a deferred update),
+  // corrected by the set now in T5, which the T2 compares did not see
+  logic [KN_EXCL_MONS-1:0] line_eq_t3_q;
+  logic [KN_EXCL_MONS-1:0] pair_eq_t3_q;
+
+  always_ff @(posedge clk_i) begin
+    line_eq_t3_q <= line_eq_t2;
+    pair_eq_t3_q <= pair_eq_t2;
+  end
+
+  // T5 record of the update made last cycle
+  logic set_t5_q;
+  logic clear_t5_q;
+  logic deferred_t5_q;
+  logic [KN_LINE_W-1:0] line_t5_q;
+  logic [PairW-1:0] pair_t5_q;
+  logic [KN_EXCL_MONS-1:0] take_t5_q;
+
+  logic [KN_LINE_W-1:0] line_t3;
+  logic [PairW-1:0] pair_t3;
+  logic t5_line_eq_t3;
+  logic t5_pair_eq_t3;
+  logic [KN_EXCL_MONS-1:0] line_eq_t3;
+  logic [KN_EXCL_MONS-1:0] pair_eq_t3;
+
+  assign line_t3 = defer_t3_q ? defer_line_t3_q : line_t3_i;
+  assign pair_t3 = defer_t3_q ? defer_pair_t3_q : {port_t3_i, id_t3_i};
+  assign t5_line_eq_t3 = line_t5_q == line_t3;
+  assign t5_pair_eq_t3 = pair_t5_q == pair_t3;
+
+  always_comb begin
+    line_eq_t3 = line_eq_t3_q;
+    pair_eq_t3 = pair_eq_t3_q;
+    if (set_t5_q) begin
+      line_eq_t3 = (line_eq_t3_q & ~take_t5_q) | (t5_line_eq_t3 ? take_t5_q : '0);
+      pair_eq_t3 = (pair_eq_t3_q & ~take_t5_q) | (t5_pair_eq_t3 ? take_t5_q : '0);
+    end
+  end
+
+  logic [KN_EXCL_MONS-1:0] line_eq_t4_q;
+  logic [KN_EXCL_MONS-1:0] pair_eq_t4_q;
+
+  always_ff @(posedge clk_i) begin
+    line_eq_t4_q <= line_eq_t3;
+    pair_eq_t4_q <= pair_eq_t3;
   end
 
   // Update in the T4 slot: the deferred one or the operation's own. Both at
@@ -213,17 +292,33 @@ module kn_atomic
     end
   end
 
-  // Entry that a set takes
+  // Compare vectors of the T4 update, corrected by the set now in T5
+  logic t5_line_eq_t4;
+  logic t5_pair_eq_t4;
+  logic [KN_EXCL_MONS-1:0] on_line_t4;
   logic [KN_EXCL_MONS-1:0] pair_t4;
+
+  assign t5_line_eq_t4 = line_t5_q == line_t4;
+  assign t5_pair_eq_t4 = pair_t5_q == {port_t4, id_t4};
+
+  always_comb begin
+    on_line_t4 = line_eq_t4_q;
+    pair_t4 = pair_eq_t4_q;
+    if (set_t5_q) begin
+      on_line_t4 = (line_eq_t4_q & ~take_t5_q) | (t5_line_eq_t4 ? take_t5_q : '0);
+      pair_t4 = (pair_eq_t4_q & ~take_t5_q) | (t5_pair_eq_t4 ? take_t5_q : '0);
+    end
+    on_line_t4 = on_line_t4 & valid_q;
+    pair_t4 = pair_t4 & valid_q;
+  end
+
+  // Entry that a set takes
   logic [KN_EXCL_MONS-1:0] oldest;
   logic [KN_EXCL_MONS-1:0] take_from;
   logic [KN_EXCL_MONS-1:0] take;
-  logic [KN_EXCL_MONS-1:0] on_line_t4;
 
   always_comb begin
     for (int unsigned mon = 0; mon < KN_EXCL_MONS; mon++) begin
-      pair_t4[mon] = valid_q[mon] && (port_q[mon] == port_t4) && (id_q[mon] == id_t4);
-      on_line_t4[mon] = valid_q[mon] && (line_q[mon] == line_t4);
       oldest[mon] = rank_q[mon] == '0;
     end
   end
@@ -231,14 +326,7 @@ module kn_atomic
   assign take_from = (pair_t4 != '0) ? pair_t4 : ((valid_q != '1) ? ~valid_q : oldest);
   assign take = take_from & ~(take_from - 1'b1);
 
-  // T5 copy of the update for the T3 check
-  logic set_t5_q;
-  logic clear_t5_q;
-  logic deferred_t5_q;
-  logic [KN_LINE_W-1:0] line_t5_q;
-  logic [KN_PORT_W-1:0] port_t5_q;
-  logic [KN_ID_W-1:0] id_t5_q;
-  logic [KN_EXCL_MONS-1:0] take_t5_q;
+  // T5 copy of the update
   logic same_line_t5;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -255,12 +343,11 @@ module kn_atomic
 
   always_ff @(posedge clk_i) begin
     line_t5_q <= line_t4;
-    port_t5_q <= port_t4;
-    id_t5_q   <= id_t4;
+    pair_t5_q <= {port_t4, id_t4};
     take_t5_q <= take;
   end
 
-  assign same_line_t5 = deferred_t5_q ? (by_line_t3_i && (line_t5_q == line_t3_i)) : same_line_t5_i;
+  assign same_line_t5 = deferred_t5_q ? (by_line_t3_i && t5_line_eq_t3) : same_line_t5_i;
 
   // Check: apply the T5 and then the T4 update to the T2 lookup
   logic [KN_EXCL_MONS-1:0] after_t5;
@@ -273,7 +360,7 @@ module kn_atomic
     end
     if (set_t5_q) begin
       after_t5 = after_t5 & ~take_t5_q;
-      if (!clear_t5_q && (port_t5_q == port_t3_i) && (id_t5_q == id_t3_i) && same_line_t5) begin
+      if (!clear_t5_q && t5_pair_eq_t3 && same_line_t5) begin
         after_t5 = after_t5 | take_t5_q;
       end
     end
@@ -283,7 +370,7 @@ module kn_atomic
     end
     if (set_t4) begin
       after_t4 = after_t4 & ~take;
-      if (!clear_t4 && (port_t4 == port_t3_i) && (id_t4 == id_t3_i) && same_line_t4) begin
+      if (!clear_t4 && ({port_t4, id_t4} == {port_t3_i, id_t3_i}) && same_line_t4) begin
         after_t4 = after_t4 | take;
       end
     end

@@ -46,8 +46,8 @@ module kn_tp_decide
     input logic [KN_WAYS-1:0] way_off_i,
     input logic               err_full_i,
 
-    // A deferred monitor update takes the next T4 slot, or one of the
-    // operation's pair is pending
+    // A deferred monitor update took this operation's monitor lookup and
+    // takes the next T4 slot
     input logic mon_busy_i,
     input logic excl_pair_busy_i,
 
@@ -523,7 +523,7 @@ module kn_tp_decide
         hazard = KN_RPL_MTRK_FULL;
       end else if ((need_rsp && !rsp_avail) || (need_ack && !ack_avail)) begin
         hazard = KN_RPL_RSP_FULL;
-      end else if (mon_busy_i && (dec.mon_set || dec.mon_clear)) begin
+      end else if (mon_busy_i && (dec.mon_set || dec.mon_clear || (write && op_i.excl))) begin
         hazard = KN_RPL_MON_BUSY;
       end
     end

@@ -3,12 +3,13 @@
 import itertools
 import os
 import random
+from collections import Counter
 
 import cocotb
 from cocotb.triggers import FallingEdge
 
 from tagpipe_env import Env
-from tagpipe_types import HINT, INJECT
+from tagpipe_types import HINT, INJECT, OPS
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
 
@@ -478,6 +479,45 @@ async def exclusive_deferred_set_then_hit(dut):
 
 
 @cocotb.test()
+async def exclusive_write_beside_deferred_update(dut):
+    """One pair streams exclusive reads and writes of a line that hits while
+    the MSHR of another line, which holds a deferred set, retires. Two plain
+    reads separate each exclusive read from its write, so the write finds the
+    monitor by its own T2 lookup. In the retirement cycle the deferred update
+    takes the monitor compares, so the operation then in T2 must replay and
+    be checked again, an exclusive write among them. The reference decides
+    every outcome."""
+    env = Env(dut, NUM_SETS, seed=17, fill_lat=(20, 30))
+    await env.reset()
+    tag = 2100
+    lost_lookups = Counter()
+    for round_ in range(24):
+        tag += 3
+        missed = env.line(5, tag)
+        held = env.line(6, tag + 1)
+        other = env.line(7, tag + 2)
+        env.op("WRITE", held, full=True)
+        env.op("WRITE", other, full=True)
+        await env.drain()
+        start = env.cycle
+        env.op("READ", missed, excl=True, port=1, axi_id=6)
+        for group in range(12):
+            env.op("READ", held, excl=True, port=0, axi_id=4, gap=14 + round_ % 8 if group == 0 else 0)
+            env.op("READ", other, port=2)
+            env.op("READ", other, port=2)
+            env.op("WRITE", held, full=True, excl=True, port=0, axi_id=4)
+        await env.drain()
+        assert env.retired_at.get(missed, 0) > start, f"round {round_}: the miss did not retire"
+        for cycle, _, line, op, cause in env.trace:
+            if cycle > start and cause == "MON_BUSY" and line == held:
+                lost_lookups[op] += 1
+    dut._log.info(f"replays for a deferred update by operation: {dict(lost_lookups)}")
+    assert lost_lookups[OPS["WRITE"]] > 0, "no exclusive write lost its lookup to a deferred update"
+    await env.check_counters([0])
+    env.finish()
+
+
+@cocotb.test()
 async def exclusive_write_across_deferred_update(dut):
     """An exclusive write arrives at every offset around the retirement of an
     MSHR that holds a deferred clear (a merged write of another port) or a
@@ -505,8 +545,9 @@ async def exclusive_write_across_deferred_update(dut):
             assert not env.ref.monitor_ok(1, 5, line), f"{deferred} gap {gap}: monitor still set"
             # First T2 lookup of the write, two cycles after its pick, against
             # the cycle in which the MSHR retired. The deferred update takes
-            # the T4 slot of the next cycle, so offset 1 looks up the monitors
-            # before it is written and offset 2 in the cycle after.
+            # the T2 compares at offset 0 and the T4 slot two cycles later, so
+            # offsets 1 and 2 look up the monitors before it is written and
+            # see it through the T3 corrections.
             offsets[deferred].add(write["picked_at"] + 2 - env.retired_at[line])
     for deferred, seen in offsets.items():
         dut._log.info(f"deferred {deferred}: first lookups at retirement offsets {sorted(seen)}")

@@ -487,8 +487,9 @@ class Env:
             line = entry["line"]
             self.delayed.append((cycle + EVENT_DELAY, lambda line=line: self.ref_mshr.pop(line, None)))
             if not entry["error"]:
-                # A good fill makes the monitor updates of the entry, set first
-                self.delayed.append((cycle + 1, lambda entry=entry: self.ref.fill_monitors(
+                # A good fill makes the monitor updates of the entry, set first,
+                # in the T4 slot two cycles after the retirement
+                self.delayed.append((cycle + 2, lambda entry=entry: self.ref.fill_monitors(
                     entry["line"], entry["monitor_set"], entry["monitor_clear"])))
         wb_freed = [i for i, e in self.wb.items() if e["free_at"] <= cycle]
         dut.mem_tagpipe_wb_freed_i.value = int(bool(wb_freed))

@@ -27,6 +27,7 @@ NUM_SETS = 16
     "response_count_raised_without_free",
     "exclusive_deferred_set_then_hit",
     "exclusive_write_across_deferred_update",
+    "exclusive_write_beside_deferred_update",
 ])
 def test_tagpipe(testcase):
     kn_sim.run(
