@@ -132,6 +132,7 @@ module kn_tagpipe
   localparam int unsigned InitCycles = (NUM_SETS > KN_PARTS) ? NUM_SETS : KN_PARTS;
   localparam int unsigned InitW = $clog2(InitCycles);
   localparam int unsigned QueueCntW = $clog2(KN_REPLAY_DEPTH + 1);
+  localparam int unsigned TAG_W = KN_LINE_W - SET_W;
   localparam logic [KN_QUOTA_W-1:0] LinesPerSlice = KN_QUOTA_W'(NUM_SETS * KN_WAYS);
   localparam kn_tp_part_t PartDefault = '{
       way_mask: '1,
@@ -170,7 +171,21 @@ module kn_tagpipe
   kn_tp_entry_t [KN_WAYS-1:0] entry_t4_q, entry_t5_q, entry_t6_q;
 
   kn_tp_dec_t dec_t3;
+  // The tag bits above TAG_W are never stored
+  /* verilator lint_off UNUSEDSIGNAL */
   kn_tp_entry_t [KN_WAYS-1:0] entry_t3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  kn_tp_entry_t [KN_WAYS-1:0] entry_t3_kept;
+
+  // The tag RAMs keep only TAG_W tag bits, so the T4 copy drops the rest.
+  // Synthesis cannot see through the T4 to T3 forwarding loop that they are
+  // always zero, and would keep them in every copy.
+  always_comb begin
+    entry_t3_kept = entry_t3;
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      entry_t3_kept[way].tag = KN_LINE_W'(entry_t3[way].tag[TAG_W-1:0]);
+    end
+  end
 
   logic replay_out_valid;
   kn_pipe_op_t replay_out_op;
@@ -205,7 +220,7 @@ module kn_tagpipe
     t3_cause_q <= t2_cause_q;
     t4_op_q <= t3_op_q;
     t5_op_q <= t4_op_q;
-    entry_t4_q <= entry_t3;
+    entry_t4_q <= entry_t3_kept;
     entry_t5_q <= entry_t4_q;
     entry_t6_q <= entry_t5_q;
   end
@@ -299,8 +314,34 @@ module kn_tagpipe
     end
   end
 
+  // Uncorrectable ways of pending lines are rebuilt in T2 from their MSHR,
+  // so that only the rebuilt entries go down to T3. A fill invalidation
+  // checks only its own way.
+  kn_tp_entry_t [KN_WAYS-1:0] rebuilt_t2;
+  logic [KN_WAYS-1:0] rebuild_t2;
+  logic [KN_WAYS-1:0] rebuilt_hit_t2;
+
+  always_comb begin
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      rebuild_t2[way] = ue_t2[way] && pending_t2[way]
+          && ((t2_op_q.op != KN_OP_FILL_INVAL) || (t2_op_q.way == KN_WAY_W'(way)));
+      rebuilt_t2[way] = entry_t2[way];
+      if (rebuild_t2[way]) begin
+        rebuilt_t2[way] = '0;
+        rebuilt_t2[way].valid = 1'b1;
+        rebuilt_t2[way].dirty = 1'b1;
+        rebuilt_t2[way].stash = mshr_tagpipe_pending_info_t2_i[way].stash;
+        rebuilt_t2[way].part = mshr_tagpipe_pending_info_t2_i[way].part;
+        rebuilt_t2[way].tag = mshr_tagpipe_pending_info_t2_i[way].line >> SET_W;
+      end
+      rebuilt_hit_t2[way] = rebuilt_t2[way].tag == (t2_op_q.line >> SET_W);
+    end
+  end
+
   // T2 to T3
   kn_tp_entry_t [KN_WAYS-1:0] entry_t3_q;
+  logic [KN_WAYS-1:0] rebuilt_t3_q;
+  logic [KN_WAYS-1:0] rebuilt_hit_t3_q;
   logic [KN_WAYS-1:0] ce_t3_q;
   logic [KN_WAYS-1:0] ue_t3_q;
   logic [KN_TP_RRIP_W-1:0] rrip_t3_q;
@@ -317,12 +358,11 @@ module kn_tagpipe
   logic mshr_hit_t3_q;
   logic [KN_MSHR_W-1:0] mshr_idx_t3_q;
   logic mshr_no_alloc_t3_q, mshr_wr_reserved_t3_q, mshr_merging_t3_q;
-  logic [KN_SEC_W:0] mshr_sec_count_t3_q;
+  logic [ KN_SEC_W:0] mshr_sec_count_t3_q;
   logic [KN_WAYS-1:0] pending_t3_q;
   logic [KN_WAYS-1:0] way_off_t3_q;
   logic [KN_WAYS-1:0] victim_ways_t3_q;
   logic [KN_WAYS-1:0] blocked_ways_t3_q;
-  kn_mshr_alloc_t [KN_WAYS-1:0] mshr_info_t3_q;
   logic mem_wb_hit_t3_q, mem_wb_fwd_t3_q, mem_trk_hit_t3_q;
   logic [KN_WB_W-1:0] mem_fwd_idx_t3_q;
   logic [KN_WB_W:0] mem_wb_free_t3_q;
@@ -331,7 +371,9 @@ module kn_tagpipe
   logic [KN_EXCL_MONS-1:0] mon_match_t3_q;
 
   always_ff @(posedge clk_i) begin
-    entry_t3_q <= entry_t2;
+    entry_t3_q <= rebuilt_t2;
+    rebuilt_t3_q <= rebuild_t2;
+    rebuilt_hit_t3_q <= rebuilt_hit_t2;
     ce_t3_q <= ce_t2;
     ue_t3_q <= ue_t2;
     hit_t3_q <= hit_t2;
@@ -367,7 +409,6 @@ module kn_tagpipe
     way_off_t3_q <= way_off;
     victim_ways_t3_q <= maint_tagpipe_alloc_ways_i & ~way_off & ~pending_t2;
     blocked_ways_t3_q <= way_off | pending_t2;
-    mshr_info_t3_q <= mshr_tagpipe_pending_info_t2_i;
     mem_wb_hit_t3_q <= mem_tagpipe_wb_hit_t2_i;
     mem_wb_fwd_t3_q <= mem_tagpipe_wb_fwd_t2_i;
     mem_trk_hit_t3_q <= mem_tagpipe_trk_hit_t2_i;
@@ -460,7 +501,8 @@ module kn_tagpipe
       .mshr_merging_i      (mshr_merging_t3_q),
       .mshr_sec_count_i    (mshr_sec_count_t3_q),
       .pending_ways_i      (pending_t3_q),
-      .mshr_pending_info_i (mshr_info_t3_q),
+      .rebuilt_i           (rebuilt_t3_q),
+      .rebuilt_hit_i       (rebuilt_hit_t3_q),
       .mshr_free_count_i   (mshr_tagpipe_free_count_t2_i),
       .mem_wb_hit_i        (mem_wb_hit_t3_q),
       .mem_wb_fwd_i        (mem_wb_fwd_t3_q),

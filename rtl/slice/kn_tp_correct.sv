@@ -39,15 +39,16 @@ module kn_tp_correct
     input kn_tp_dec_t                   dec_t6_i,
 
     // MSHR answer of T2, free count of this cycle
-    input logic                           mshr_hit_i,
-    input logic           [KN_MSHR_W-1:0] mshr_idx_i,
-    input logic                           mshr_no_alloc_i,
-    input logic                           mshr_wr_reserved_i,
-    input logic                           mshr_merging_i,
-    input logic           [   KN_SEC_W:0] mshr_sec_count_i,
-    input logic           [  KN_WAYS-1:0] pending_ways_i,
-    input kn_mshr_alloc_t [  KN_WAYS-1:0] mshr_pending_info_i,
-    input logic           [  KN_MSHR_W:0] mshr_free_count_i,
+    input logic                 mshr_hit_i,
+    input logic [KN_MSHR_W-1:0] mshr_idx_i,
+    input logic                 mshr_no_alloc_i,
+    input logic                 mshr_wr_reserved_i,
+    input logic                 mshr_merging_i,
+    input logic [   KN_SEC_W:0] mshr_sec_count_i,
+    input logic [  KN_WAYS-1:0] pending_ways_i,
+    input logic [  KN_WAYS-1:0] rebuilt_i,
+    input logic [  KN_WAYS-1:0] rebuilt_hit_i,
+    input logic [  KN_MSHR_W:0] mshr_free_count_i,
 
     // Write-back and tracking answer of T2
     input logic               mem_wb_hit_i,
@@ -130,7 +131,7 @@ module kn_tp_correct
     end
   end
 
-  // Tag entries: the write of T4, then repair of pending ways from the MSHR
+  // Tag entries: the write of T4, else the pending ways rebuilt in T2
   kn_tp_entry_t [KN_WAYS-1:0] entry;
   logic [KN_WAYS-1:0] ce;
   logic [KN_WAYS-1:0] ue;
@@ -147,14 +148,8 @@ module kn_tp_correct
         ce[way] = 1'b0;
         ue[way] = 1'b0;
         hit[way] = entry[way].valid && (entry[way].tag == tag);
-      end else if (ue[way] && pending[way]) begin
-        entry[way] = '0;
-        entry[way].valid = 1'b1;
-        entry[way].dirty = 1'b1;
-        entry[way].stash = mshr_pending_info_i[way].stash;
-        entry[way].part = mshr_pending_info_i[way].part;
-        entry[way].tag = mshr_pending_info_i[way].line >> SET_W;
-        hit[way] = entry[way].tag == tag;
+      end else if (rebuilt_i[way]) begin
+        hit[way] = rebuilt_hit_i[way];
       end
       if (way_off_i[way]) begin
         entry[way] = '0;
