@@ -97,8 +97,10 @@ module kn_repl
   for (genvar part = 0; part < KN_PARTS; part++) begin : g_part
     logic [1:0] occ_up;
     logic [1:0] occ_down;
+    logic [1:0] occ_step;
     logic [1:0] stash_up;
     logic [1:0] stash_down;
+    logic [1:0] stash_step;
 
     assign occ_up = {1'b0, occ_inc_t4_i && (occ_inc_part_t4_i == part)};
     assign occ_down = 2'(occ_dec0_t4_i && (occ_dec0_part_t4_i == part))
@@ -107,19 +109,23 @@ module kn_repl
     assign stash_down = 2'(stash_dec0_t4_i && (stash_dec0_part_t4_i == part))
         + 2'(stash_dec1_t4_i && (stash_dec1_part_t4_i == part));
 
+    // One add of the net step (+1 to -2, two's complement) per counter
+    assign occ_step = occ_up - occ_down;
+    assign stash_step = stash_up - stash_down;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         occ_q[part] <= '0;
-      end else if (occ_up != occ_down) begin
-        occ_q[part] <= occ_q[part] + KN_QUOTA_W'(occ_up) - KN_QUOTA_W'(occ_down);
+      end else if (occ_step != '0) begin
+        occ_q[part] <= occ_q[part] + {{(KN_QUOTA_W - 2) {occ_step[1]}}, occ_step};
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stash_occ_q[part] <= '0;
-      end else if (stash_up != stash_down) begin
-        stash_occ_q[part] <= stash_occ_q[part] + KN_QUOTA_W'(stash_up) - KN_QUOTA_W'(stash_down);
+      end else if (stash_step != '0) begin
+        stash_occ_q[part] <= stash_occ_q[part] + {{(KN_QUOTA_W - 2) {stash_step[1]}}, stash_step};
       end
     end
   end
