@@ -124,7 +124,7 @@ The pipeline never stalls for a hazard. The operation is replayed instead. It le
 
 A queue entry is ready when it has been woken and no older entry for its line is in the queue. The queue never compares ages. When an entry is pushed, it records in two matrices which of the other entries are older and which of those have its line. A new operation is younger than every entry, because every entry was picked before it. A replayed operation keeps its slot from the pick until T4, where it either commits and frees the slot or goes back into the same slot with its matrix rows unchanged, so it stays ahead of the younger operations to its line however long it waits. While it is in the pipe its slot still holds back the younger entries of its line, and the T2 lookup of rule 2 counts it, so a new operation to its line that is picked shortly before or after it replays. For example, a read that waits 2,100 picks behind a full secondary list still commits before a write to its line that was picked after them. Without the kept slot, a second replay put the older operation at the tail behind a younger one that could then commit first.
 
-The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, a write to a line whose no-allocate MSHR has no reserved memory write, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a victim way whose row is locked by a read-modify-write, a line with a tracked memory write that it must wait for, an exclusive access to a pending line (it waits for the line's MSHR to retire), a lookup that found tag errors while the error event FIFO has no free entry for its record, an operation that would update an exclusive monitor in the cycle in which a deferred monitor update takes the T4 slot, and an exclusive read or write whose pair has a deferred monitor set pending. The error FIFO wait wakes at once, and the two monitor waits wake at the next MSHR retirement. RMW-locked ways stay victim candidates, and the miss replays only when the choice lands on a locked one. A set whose candidates are all pending is no replay cause, because that miss is served without allocation.
+The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, a write to a line whose no-allocate MSHR has no reserved memory write, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a victim way whose row is locked by a read-modify-write, a line with a tracked memory write that it must wait for, an exclusive access to a pending line (it waits for the line's MSHR to retire), a lookup that found tag errors while the error event FIFO has no free entry for its record, an operation that would update an exclusive monitor, or an exclusive write, whose T2 monitor compares were taken by a deferred monitor update, and an exclusive read or write whose pair has a deferred monitor set pending. The error FIFO wait wakes at once, and the two monitor waits wake at the next MSHR retirement. RMW-locked ways stay victim candidates, and the miss replays only when the choice lands on a locked one. A set whose candidates are all pending is no replay cause, because that miss is served without allocation.
 
 A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. Waits for an MSHR, a write-back entry or a tracking entry are levels taken from the free counts that the tables give the T2 lookup. An MSHR whose fill is accepted good counts as free from that moment, so a miss waiting for one arrives in T4 about when the entry retires. The queue counts these filled entries itself, from the fill (with its response) and from the retirement of an entry whose merge ended good. An entry whose fill failed counts only from its retirement, through the free count. It retires only after its invalidation has been picked, and ready replays go ahead of invalidations at the pick, so a failed entry that woke waiters could let them take every pick slot while the invalidation that frees it waits. A waiter is woken while the free entries of its resource outnumber the older waiters for it, queued or in the pipe, so a single free entry wakes only the oldest waiter, which rule 4 reserves it for. The queue names that waiter by its slot, from the order matrix over the queued slots and the slots in flight from the pick to T4, and T3 compares the slot of a replayed operation with it. The T3 order corrections take the order of two operations from the same matrix, with no age compare. A replayed operation was first picked at least five cycles before it re-enters, so it is older than every new operation in the pipe with it, new operations are in pick order, and two replayed ones are in the order of the matrix. An age compare modulo 4,096 would go wrong after a wait of more than 2,047 picks: a miss that waited that long for the only free MSHR would find it reserved for a younger waiter, replay, be woken again as the oldest, and never commit. The level is registered and reaches the pick one cycle after the count changes. A full response FIFO is a level as well. Its waiter is woken while the count of the kind it needs (a line for a read, an acknowledgement for a write or an atomic) is positive and no merge holds the FIFO, whatever the older waiters. The counts shown to T3 are capped by the bank queues of ``kn_data``, so they can rise when another bank's queue drains and no entry is freed. The line and set causes (a full or closed secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock) are woken by their events, and a full response FIFO by its freeing event too. A push takes the events of its own cycle and of the two before it, which covers everything since the T2 lookup that chose the cause, so an event cannot slip between the lookup and the queue. The bound checker ``kn_replay_q_chk`` asserts that no entry stays queued for more than 32 cycles while its resource has more free entries than it has older waiters. When the operation in T4 replays and so overturns the tag state that the operation in T3 decided on, the T3 operation replays too if it is in the same set, with an order compare so that the two cannot replay each other forever.
 
@@ -203,7 +203,7 @@ Each data granule is a 72-bit SECDED codeword (``kn_secded_enc``, ``kn_secded_de
 
 Errors are never dropped. A read that can report an error is issued only while the 4-entry event FIFO has an entry for it and for every such read already in the access and read stages. A read of a row that stays in the array (a read, a clean or a scrub) can also ask for a correction, and it is issued only while the 2-entry correction FIFO toward ingress and a one-entry local correction slot have room in the same way. Otherwise the read waits at its bank head. A request that finds the FIFO full goes into the local slot, which ``kn_data`` issues itself as an ECC-correction RMW ahead of the bank heads once the row is not locked and the bank is free. The local slot is needed because ingress takes correction requests only in pick slots that ``kn_data`` does not ask to leave empty. With the bank queues filled behind a waiting read, the correction FIFO would otherwise never drain. The checker asserts that no event and no request finds its FIFO full.
 
-Tag entries use the same kind of code over the payload valid, dirty, stash, partition and tag, in that order from bit 0, followed by seven check bits. A correctable tag error is fixed in T1 for the lookup and written back in T4 by the operation that found it. An uncorrectable one makes the operation return SLVERR, invalidates the way and is reported, except in a pending way, which is repaired from its MSHR.
+Tag entries use the same kind of code over the payload valid, dirty, stash, partition and tag, in that order from bit 0, followed by seven check bits. A correctable tag error is fixed in T1 for the lookup and written back in T4 by the operation that found it. An uncorrectable one makes the operation return SLVERR, invalidates the way and is reported, except in a pending way, which is repaired from its MSHR. The repaired entry is built in T2 from the MSHR's answer, so T3 receives the repaired entries instead of the MSHR fields of all sixteen ways, and replaces them only with a write of the operation in T4.
 
 Error events go from each slice to ``kn_csr`` over one valid and ready port. ``kn_data`` and ``kn_tagpipe`` each hold their events in a 4-entry FIFO, because neither can stall, and an arbiter in ``kn_slice`` passes one event at a time from them and from ``kn_mem``. The tag pipe pushes one record per lookup with errors (the failing ways as masks) in T4 and sends one event per way. T3 replays a lookup with errors when its record would not find a free entry, counting the record pushed from T4, and such a lookup leaves no correction and no invalidation behind, so it finds the same errors when it returns. The FIFO is therefore never full at a push, which the checker asserts. A fill-error invalidation never replays, so it checks only its own way, which it rewrites anyway, and leaves the errors of the other ways to the next lookup of the set. A data read that can report an error issues to its bank only while the event FIFO has an entry kept for it, so that FIFO is never full at a push either. A data event carries set, way, granule and the line address. Its granule is the lowest one with an error of the event's kind, so an uncorrectable event names the lowest uncorrectable granule even when a lower granule has a single-bit error. The line address comes with the operation from T5 and is the line that the way holds when its row is read. For a hit, a read-modify-write or a write-around that is the request's own line, for a victim or clean read it is the victim's line (the same line the memory write gets), and for a scrub or ECC correction, which name only set and way, T5 builds it from the way's tag and the set. The low bits of a line address are its set, so the record takes them from the operation's set, and the bank queues and the stages after them hold only the tag bits.
 
@@ -230,9 +230,9 @@ Atomics and exclusives
 
 ``kn_atomic`` holds the ALU and the exclusive monitors. The ALU does add, swap, compare-and-swap, signed and unsigned minimum and maximum, and, or and xor on 32-bit and 64-bit operands. It sits in the RMW path of ``kn_data`` for hits and in the fill merge for misses, and the old value is returned on the acknowledge lane. The opcode encoding is specified in the interface document.
 
-The 64 monitors of a slice are a small CAM keyed by port and AXI ID holding a line address each. An exclusive read sets the monitor of its pair (replacing the least recently set one when all are in use), and every performed write, atomic or stash clears all monitors on its line. The update of T4 is forwarded into the T3 check, so two exclusive writes to one line on consecutive cycles cannot both succeed.
+The 64 monitors of a slice are a small CAM keyed by port and AXI ID holding a line address each. An exclusive read sets the monitor of its pair (replacing the least recently set one when all are in use), and every performed write, atomic or stash clears all monitors on its line. The update of T4 is forwarded into the T3 check, so two exclusive writes to one line on consecutive cycles cannot both succeed. The monitors are compared once per operation, in T2, where every entry's line and pair give one 64-bit line vector and one 64-bit pair vector. The vectors travel with the operation to T4, and in T3 and T4 the entry that the update of the cycle before took is compared again from the update's own line and pair, a single compare each. T4 then finds the entries on its line and the entry of its pair from the vectors and the current valid bits, without a second CAM search.
 
-An update that depends on a fill is made only when the fill is good. A hit, a full-line write that allocates and a write-around update the monitors in T4. An exclusive read that misses, and a write, atomic or stash that allocates with a fetch or joins an MSHR, leave a note with the MSHR instead: a set flag with the pair and a clear flag, all in flops. The fill merge reports the fill result by MSHR index, and when a good entry retires the set and then the clear are made in the T4 slot of the next cycle. In the cycle before, T3 replays any operation that would update a monitor itself. The deferred update is also carried into the T5 copy that the T3 check corrects against, so an operation whose T2 lookup fell in the cycle of the update sees it like any T5 update. An exclusive read or write that finds its line pending replays until the MSHR retires, so it is checked and applied only after every update that the fill decides. A write merged into a fill that fails therefore clears nothing, and an exclusive read whose fill fails sets nothing.
+An update that depends on a fill is made only when the fill is good. A hit, a full-line write that allocates and a write-around update the monitors in T4. An exclusive read that misses, and a write, atomic or stash that allocates with a fetch or joins an MSHR, leave a note with the MSHR instead: a set flag with the pair and a clear flag, all in flops. The fill merge reports the fill result by MSHR index, and when a good entry retires the set and then the clear are made in the T4 slot two cycles later. In the retirement cycle the deferred update takes the T2 compares, with the retiring line and the noted pair, and follows the pipe to T4. The operation that was in T2 in that cycle reaches T3 without a monitor lookup, so T3 replays it if it would update a monitor or is an exclusive write, and its T4 slot is the deferred update's. The deferred update is also carried into the T5 copy that the T3 check corrects against, so an operation whose T2 lookup fell in the cycle of the update sees it like any T5 update. An exclusive read or write that finds its line pending replays until the MSHR retires, so it is checked and applied only after every update that the fill decides. A write merged into a fill that fails therefore clears nothing, and an exclusive read whose fill fails sets nothing.
 
 A deferred set also holds its pair. The set flag of an MSHR stays pending until the entry retires, whatever the fill outcome, and T2 compares the pair of an operation with the pairs of all pending sets. T3 corrects this with the sets recorded by the allocations now in T4 and T5. An exclusive read or write of a pair with a pending set replays until a retirement, and looks again. Without this, an exclusive read of line X that misses followed by one of line Z that hits would set Z in T4 and then have X's fill set the pair's monitor back to X, although the last exclusive read of the pair was of Z. The checker asserts that the monitor sets of a pair come in the order of the commits of their requests, and that an exclusive write is performed exactly when its pair holds a monitor on its line.
 

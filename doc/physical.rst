@@ -253,10 +253,10 @@ macros.
      - 1,072
      - ``make synth UNIT=kn_ingress SIZE=layout``
    * - ``kn_tagpipe``
-     - 134,051 (38)
-     - 29,090
-     - 253
-     - 404
+     - 127,022 (38)
+     - 27,911
+     - 304
+     - 500
      - ``make synth UNIT=kn_tagpipe SIZE=layout``
    * - ``kn_mshr``
      - 102,434 (4)
@@ -467,20 +467,20 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``ingress_data_fix_ready_o``
      - the same priority into the ECC-correction ready
    * - ``kn_tagpipe``
-     - 253
-     - 31
-     - ``maint_tagpipe_cmd_i[42]``
-     - ``entry_t4_q``
-     - range scope of a maintenance walk (line minus base, compared with the length) through the T3 decision into the T4 tag entries
-   * - ``kn_tagpipe``
-     - 269
+     - 304
      - 30
      - ``maint_tagpipe_cmd_i[42]``
      - ``dec_t4_q``
-     - the same path into the T4 decision register
+     - range scope of a maintenance walk (line minus base, compared with the length) through the T3 decision into the T4 decision register
    * - ``kn_tagpipe``
-     - 404
-     - 41
+     - 307
+     - 30
+     - ``maint_tagpipe_cmd_i[42]``
+     - ``entry_t4_q``
+     - the same path into the T4 tag entries
+   * - ``kn_tagpipe``
+     - 500
+     - 37
      - ``u_atomic.apply_q``
      - ``u_atomic.rank_q``
      - deferred monitor update through the monitor pick and the rank update (worst flop-to-flop path)
@@ -579,8 +579,10 @@ layout is still refused for its size.
 ``kn_tagpipe`` used to miss by 68 ps on the victim path from the way power-down
 input. The ways a victim may come from are now registered in T2, and with the
 count RAM, the injection and power-up changes and the fixes of the third review
-the unit meets the clock with 253 ps to spare. That run took 60 minutes with a
-peak of 1.1 GB on a loaded machine.
+the unit met the clock with 253 ps to spare. With one set of monitor compares
+shared by T2 to T4, the pending-way repair moved to T2 and one add per occupancy
+counter it is 127,022 cells and meets the clock with 304 ps. That run took 79
+minutes with a peak of 1.06 GB on a loaded machine.
 
 Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
 ``kn_dist_rsp`` are under the 40,000-cell layout limit, and ``kn_ingress`` and
@@ -602,8 +604,8 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 225,345
      - four banks of 26,484 cells each (the read multiplexer over the 16 way RAMs, the 8-entry queue with its row searches and the 576-bit command register), the fill merge (32,383, with its 2,408 line slot flops), the line response FIFO (29,402 for 8 x 521 bits and the output register), the bank port with its three row encoders (16,997), the read stage with the decoder (11,223) and the ALU of the modify stage (6,062)
    * - ``kn_tagpipe``
-     - 134,051
-     - 18,385 flops. The breakdown that follows was measured on an earlier state of 161,684 cells, before the hit and miss counts moved to a RAM, with 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero but kept, because the forwarding loop hides that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, then a 64-entry ``kn_ram_1r1w`` below the macro size and now plain flops, because every entry is compared in T2)
+     - 127,022
+     - 17,562 flops. The breakdown that follows was measured on an earlier state of 161,684 cells, before the hit and miss counts moved to a RAM, with 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero and are now dropped at the T4 copy, because the forwarding loop hid that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, then a 64-entry ``kn_ram_1r1w`` below the macro size and now plain flops, because every entry is compared in T2)
    * - ``kn_mshr``
      - 101,894
      - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits) with 18,134 buffers on the record bits, the 64 records (most of the 4,784 flops), and the multiplexers that read a record by index for the merge, the memory request, the invalidation, the retirement and the error record
