@@ -134,7 +134,7 @@ pnr:
 
 # Gate-level reset check from X of each laid-out unit's layout-size netlist,
 # with the unit's inputs tied off by its wrapper syn/gls/<unit>.sv
-GLS_UNITS ?= kn_csr kn_maint kn_ingress kn_dist_rsp
+GLS_UNITS ?= kn_csr kn_maint kn_ingress kn_dist_rsp kn_data_bank
 GLS_RUN_UNIT ?=
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
