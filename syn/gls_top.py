@@ -6,18 +6,29 @@ import os
 import kn_sim
 from model import LAYOUT
 
-# The netlist with the cell and macro models replaces rtl/kn_top.f; the
-# checkers are not bound because the netlist has none of their signals
+# The gate netlist with the macro models replaces rtl/kn_top.f; the checkers
+# are not bound because the netlist has none of their signals
 PACKAGES = ["rtl/common/kn_pkg.sv"]
 WRAPPER = "dv/top/kn_tb_top.sv"
+PUBLIC = "syn/gls/kn_tb_top_public.vlt"
 TESTCASE = "smoke_every_port_every_slice"
+# Verilator groups its C++ into one file per build job unless told otherwise,
+# and a file that large takes most of the build time in one compiler run
+OUTPUT_GROUPS = 256
+# The model is compiled without optimization, which takes about a third of
+# the compile time of -Os and runs about four times slower, still minutes for
+# this test
+COMPILE_FLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 
 def test_smoke_every_port_every_slice_netlist():
     netlist = os.environ.get("KN_GLS_SOURCES", "").split()
     assert netlist, "KN_GLS_SOURCES names no netlist; run make gls-top"
+    library = os.environ.get("KN_GLS_LIBRARY", "")
+    assert os.path.isdir(library), "KN_GLS_LIBRARY names no folder of netlist modules; run make gls-top"
     out = kn_sim.BUILD / TESTCASE
     out.mkdir(parents=True, exist_ok=True)
+    os.environ["MAKEFLAGS"] = COMPILE_FLAGS
     kn_sim.run(
         "kn_tb_top",
         PACKAGES + netlist + [WRAPPER],
@@ -32,13 +43,24 @@ def test_smoke_every_port_every_slice_netlist():
             "KN_TB_TEST": TESTCASE,
         },
         # The wrapper's size check is an elaboration $fatal, which Verilator
-        # reports as a warning unless told otherwise
+        # reports as a warning unless told otherwise. The netlist's large
+        # modules are built as hierarchical blocks (named in a configuration
+        # file among the sources), so no one Verilator run holds all of it,
+        # and their runs share the build jobs.
         extra_args=[
+            "-y",
+            library,
+            "-j",
+            str(kn_sim.cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS),
             "-Werror-USERFATAL",
             "-Wno-lint",
             "-Wno-style",
             "-Wno-MULTIDRIVEN",
             "-Wno-PINMISSING",
-            "-Wno-SPECIFYIGN",
+            "--no-public-flat-rw",
+            kn_sim.source_path(PUBLIC),
+            "--hierarchical",
+            "--output-groups",
+            str(OUTPUT_GROUPS),
         ],
     )
