@@ -18,6 +18,26 @@ read_verilog $::env(KN_GLS_NETLIST)
 setattr -mod -set keep_hierarchy 1 A:kn_cell %n
 hierarchy -check -top $::env(KN_GLS_TOP)
 
+# Short module names. Synthesis names a module after its first instance path,
+# which Verilator shortens to a hash once escaped, and then fails to find the
+# module's file by that name.
+set list_file $::env(KN_GLS_OUTPUT).objects
+select -write $list_file A:kn_cell %n A:blackbox %d
+set modules {}
+foreach object [split [string trim [read [open $list_file]]] "\n"] {
+  set module [string trimleft [lindex [split $object "/"] 0] "\\"]
+  if {$module ne $::env(KN_GLS_TOP) && [string first "\$" $module] >= 0} {
+    dict set modules $module 1
+  }
+}
+set index 0
+foreach module [dict keys $modules] {
+  set short "[lindex [split $module "\$"] 0]_g$index"
+  yosys rename $module $short
+  chtype -map $module $short
+  incr index
+}
+
 # Only the cells are flattened. Set and reset pins tied inactive are dropped
 # from the flops, so the flops of one reset net share one trigger in Verilator.
 flatten
