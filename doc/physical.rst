@@ -183,10 +183,9 @@ every rising edge from the first one in reset to the end of the run. A wrapper
 per unit, syn/gls/<unit>.sv, ties the unit's inputs to idle values, names its
 control outputs and runs a short sequence of its own after reset. The target
 fails unless every unit prints ``GLS PASS``. A unit that joins the layout
-build gets a wrapper and an entry in ``GLS_UNITS``. The wrappers of
-``kn_ingress`` and ``kn_dist_rsp`` passed on the netlists of their layout runs
-with the same Icarus command, run by hand, and on the RTL in Verilator; the
-whole ``make gls`` has not been run since they joined.
+build gets a wrapper and an entry in ``GLS_UNITS``. ``kn_data_bank`` is there
+on its own because one bank with its stages is laid out as a part of
+``kn_data``.
 
 .. list-table::
    :header-rows: 1
@@ -206,15 +205,86 @@ whole ``make gls`` has not been run since they joined.
    * - ``kn_dist_rsp``
      - the credits to every slice and the valid of every port
      - 100 idle cycles, then one flit from each slice to the other slice's port, each delivered once with the data it was sent with and one credit returned to its slice
+   * - ``kn_data_bank``
+     - the head valid, the queue count, the RMW lock ways and the fill conflicts
+     - 100 idle cycles with an empty queue, then an RMW, a read and a full-line write pushed to three rows. The RMW must lock its own way of its set and nothing in another set, each fill slot must conflict exactly with a queued access to its row, and the three must pop in order with the low line bits given back from the set. Four rows in four ways (two of them at one row address) are then written through the command register and read back.
+
+Every unit of ``GLS_UNITS`` passes (``make gls``). The flow synthesizes a
+unit only when its netlist is missing or older than its sources, so most of a
+first run is synthesis.
+
+.. list-table:: Gate-level reset check (``make gls``)
+   :header-rows: 1
+
+   * - unit
+     - netlist cells (macros)
+     - cycles after reset
+     - result
+   * - ``kn_csr``
+     - 7,866 (2)
+     - 276
+     - pass
+   * - ``kn_maint``
+     - 4,219 (0)
+     - 501
+     - pass
+   * - ``kn_ingress``
+     - 39,715 (9)
+     - 109
+     - pass
+   * - ``kn_dist_rsp``
+     - 8,525 (18)
+     - 122
+     - pass
+   * - ``kn_data_bank``
+     - 26,526 (48)
+     - 120
+     - pass
+
+From an empty build folder the first four units took 16 minutes together on
+the loaded machine and ``kn_data_bank`` 3 minutes on its own (``make gls-run
+GLS_RUN_UNIT=kn_data_bank``). With the five netlists in place ``make gls``
+took 5 minutes. No process went above 0.6 GB.
 
 ``make gls-top`` runs the top-level smoke test ``smoke_every_port_every_slice``
-(dv/top/cocotb_smoke.py) on the layout-size ``kn_top`` netlist in Verilator
-with the same cell and macro models, through syn/gls_top.py. The netlist's
-top module is renamed ``kn_top_netlist`` and wrapped in a ``kn_top`` that
-make generates from the ports and parameters of rtl/top/kn_top.sv, so the
-testbench dv/top/kn_tb_top.sv instantiates it unchanged. The wrapper stops at
+(dv/top/cocotb_smoke.py) on the layout-size ``kn_top`` netlist in Verilator,
+through syn/gls_top.py, with the same reference model and random initial
+state as the RTL test. It synthesizes ``kn_top`` at the layout size first,
+unless ``GLS_TOP_NETLIST`` names an existing netlist, which must then have the
+layout build's port widths. The netlist's top module is renamed
+``kn_top_netlist`` and wrapped in a ``kn_top`` that make generates from the
+ports and parameters of rtl/top/kn_top.sv, so the testbench
+dv/top/kn_tb_top.sv instantiates it unchanged. The wrapper stops at
 elaboration if the testbench asks for another size. The bound checkers are
 left out because the netlist has none of their signals.
+
+The layout-size netlist has over a million cells, which is far more than
+Verilator builds comfortably from the platform's cell models. Those models
+are UDPs with timing checks, and on the ``kn_ingress`` netlist they gave 53 MB
+of C++ against 14 MB for the same netlist as plain gates. So Yosys first
+replaces every standard cell by the function in its Liberty file
+(syn/gls/cell_functions.tcl). The netlist's own modules are kept, and so are
+the macros, which run on their simulation models. Flops become plain
+registers with their asynchronous set and reset, and a set or reset pin tied
+inactive is dropped. Each module is then written to a file of its own, which
+Verilator finds by name, and every module of at least 20,000 gates
+(``GLS_TOP_BLOCK_CELLS``) is built as a hierarchical block, so no one
+Verilator run holds the whole netlist. The modules get short names on the way
+(``kn_data_bank_g8``, for example), because Verilator replaces a long escaped
+name such as ``kn_data_bank$kn_top.g_slice[0]...`` by a hash and then cannot
+find its file. Only the testbench's signals are public
+(syn/gls/kn_tb_top_public.vlt), because a public netlist keeps every gate
+output as a variable, and the model is compiled at -O0, which took a third of
+the compile time of -Os on ``kn_ingress`` and ran four times slower.
+
+We checked the conversion on a smaller netlist. The eleven unit tests of
+``kn_csr`` pass on its layout-size netlist after the same conversion,
+in Verilator from random initial state. On the layout-size ``kn_data``
+netlist (225,345 cells) the conversion took 3 minutes and 1.6 GB. Verilator
+then took 4 minutes and 2.9 GB for the whole netlist in one run, and
+10 minutes with at most 1.5 GB in one process with four hierarchical blocks,
+two of them at a time. The ``kn_top`` netlist is several times larger, so
+the blocks trade time for memory on a shared machine.
 
 Results
 -------
@@ -643,11 +713,10 @@ still over the cell limit. The first ``kn_ingress`` layout stopped at clock
 tree synthesis, where hold repair ran out of its buffer allowance after 8,855
 buffers with the ports timed from the ideal clock edge. The second, with the
 reference pin, found no hold violation there and is signed off (2 hours 51
-minutes on a loaded machine, peak 16 GB). ``make gls-top`` has not run,
-because the layout-size ``kn_top`` synthesis it needs has not been made. Its
-parts were run on their own: Verilator with the cell and macro models ran the
-``reset_values_and_access`` unit test of the register block on the
-``kn_csr`` netlist, and with the RTL ``kn_top`` standing in for the netlist
-(renamed and given the layout parameters), syn/gls_top.py with the generated
-wrapper passed ``smoke_every_port_every_slice`` in 10 minutes. The wrapper
-stopped the Verilator build when the testbench asked for another size.
+minutes on a loaded machine, peak 16 GB). ``make gls-top`` has not run
+on a ``kn_top`` netlist, because the layout-size synthesis it needs had not
+finished (*Gate-level check* gives what was run of it). With the RTL
+``kn_top`` standing in for the netlist (renamed and given the layout
+parameters, with ``kn_slice`` as the hierarchical block), syn/gls_top.py
+passed ``smoke_every_port_every_slice`` in 5 minutes, with only the
+testbench's signals public and the model compiled at -O0.
