@@ -206,7 +206,7 @@ endif
 	    if ($$1 >= $(GLS_TOP_BLOCK_CELLS) && name != "design" && name != "kn_top_netlist") \
 	      print "hier_block -module \"" name "\""; name = "" }' $(GLS_TOP_DIR)/kn_top_gates.stat; \
 	} > $(GLS_TOP_DIR)/kn_top_blocks.vlt
-	grep -c '^hier_block' $(GLS_TOP_DIR)/kn_top_blocks.vlt
+	@echo "gls-top: $$(grep -c '^hier_block' $(GLS_TOP_DIR)/kn_top_blocks.vlt) hierarchical blocks"
 	rm -rf $(GLS_TOP_DIR)/modules
 	mkdir -p $(GLS_TOP_DIR)/modules
 	awk -v dir=$(GLS_TOP_DIR)/modules '/^module / { name = $$2; sub(/^\\/, "", name); sub(/\(.*/, "", name); \
