@@ -284,7 +284,8 @@ netlist (225,345 cells) the conversion took 3 minutes and 1.6 GB. Verilator
 then took 4 minutes and 2.9 GB for the whole netlist in one run, and
 10 minutes with at most 1.5 GB in one process with four hierarchical blocks,
 two of them at a time. The -O0 compile of that hierarchical model (73 MB of
-C++) took 14 minutes with two jobs and 1 GB. The ``kn_top`` netlist is several times larger, so
+C++) took 14 minutes with two jobs and 1 GB, and the model ran 5,000 cycles
+with its inputs idle in 18 seconds. The ``kn_top`` netlist is several times larger, so
 the blocks trade time for memory on a shared machine.
 
 Results
