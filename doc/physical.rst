@@ -268,8 +268,8 @@ the macros, which run on their simulation models. Flops become plain
 registers with their asynchronous set and reset, and a set or reset pin tied
 inactive is dropped. Each module is then written to a file of its own, which
 Verilator finds by name, and every module of at least 20,000 gates
-(``GLS_TOP_BLOCK_CELLS``) is built as a hierarchical block, so no one
-Verilator run holds the whole netlist. The modules get short names on the way
+(``GLS_TOP_BLOCK_CELLS``) is built as a hierarchical block, so that each
+block is optimized and compiled in a Verilator run of its own. The modules get short names on the way
 (``kn_data_bank_g8``, for example), because Verilator replaces a long escaped
 name such as ``kn_data_bank$kn_top.g_slice[0]...`` by a hash and then cannot
 find its file. Only the testbench's signals are public
@@ -285,8 +285,21 @@ then took 4 minutes and 2.9 GB for the whole netlist in one run, and
 10 minutes with at most 1.5 GB in one process with four hierarchical blocks,
 two of them at a time. The -O0 compile of that hierarchical model (73 MB of
 C++) took 14 minutes with two jobs and 1 GB, and the model ran 5,000 cycles
-with its inputs idle in 18 seconds. The ``kn_top`` netlist is several times larger, so
-the blocks trade time for memory on a shared machine.
+with its inputs idle in 18 seconds.
+
+``make gls-top`` was started once on the layout-size ``kn_top`` netlist
+(``GLS_TOP_NETLIST`` set to the ``1_2_yosys.v`` of ``make synth UNIT=kn_top
+SIZE=layout``, 552,107 cell instances in 51 modules). The conversion took 12
+minutes with a peak of 6.4 GB and gave 3.19 million gates with both slices
+counted, of which 18 modules became hierarchical blocks. The first Verilator
+run, which reads the whole netlist before it hands the blocks out, reached 6.3
+GB in 5 minutes and was then killed by the kernel for lack of memory, while
+an 8 GB timing run and other builds shared the machine. Each block run that
+had started held about 3 GB as well, so a block run reads far more than its
+own modules. The target failed after 18 minutes, and
+the smoke test has not run on the netlist. The Verilator build of this
+netlist needs more free memory than the machine had at that time, at least
+10 GB by these figures.
 
 Results
 -------
@@ -715,9 +728,9 @@ still over the cell limit. The first ``kn_ingress`` layout stopped at clock
 tree synthesis, where hold repair ran out of its buffer allowance after 8,855
 buffers with the ports timed from the ideal clock edge. The second, with the
 reference pin, found no hold violation there and is signed off (2 hours 51
-minutes on a loaded machine, peak 16 GB). ``make gls-top`` has not run
-on a ``kn_top`` netlist, because the layout-size synthesis it needs had not
-finished (*Gate-level check* gives what was run of it). With the RTL
+minutes on a loaded machine, peak 16 GB). ``make gls-top`` has not
+passed. Its one run on the layout-size ``kn_top`` netlist stopped when the
+kernel killed its Verilator build for lack of memory (*Gate-level check*). With the RTL
 ``kn_top`` standing in for the netlist (renamed and given the layout
 parameters, with ``kn_slice`` as the hierarchical block), syn/gls_top.py
 passed ``smoke_every_port_every_slice`` in 5 minutes, with only the

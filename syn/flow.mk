@@ -165,10 +165,10 @@ gls:
 # cell models are UDPs with timing checks that give Verilator about four times
 # the C++ of the plain gates. The macros keep their simulation models. Every
 # netlist module of at least GLS_TOP_BLOCK_CELLS gates is built as a
-# hierarchical block of its own, so that no one Verilator run holds the whole
-# netlist. Each module goes into a file of its own, which Verilator finds by
-# name, so a block's run reads only the modules below it. The model is built
-# with two jobs unless KN_BUILD_JOBS says otherwise. The netlist's top is renamed and wrapped in a kn_top with the RTL's
+# hierarchical block of its own, so that each block is optimized and compiled
+# in a run of its own. Each module goes into a file of its own, which Verilator finds by
+# name. The model is built with two jobs unless KN_BUILD_JOBS says otherwise.
+# The netlist's top is renamed and wrapped in a kn_top with the RTL's
 # parameters and ports, so the testbench instantiates it unchanged; the
 # wrapper stops at elaboration if the testbench asks for another size.
 #

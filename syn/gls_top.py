@@ -45,8 +45,8 @@ def test_smoke_every_port_every_slice_netlist():
         # The wrapper's size check is an elaboration $fatal, which Verilator
         # reports as a warning unless told otherwise. The netlist's large
         # modules are built as hierarchical blocks (named in a configuration
-        # file among the sources), so no one Verilator run holds all of it,
-        # and their runs share the build jobs.
+        # file among the sources), each optimized and compiled in a run of
+        # its own, and their runs share the build jobs.
         extra_args=[
             "-y",
             library,

@@ -55,7 +55,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
 - Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 253 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 209 ps (`make synth UNIT=kn_mshr SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, which has not been made.
 - The full-size `make synth` of kn_top gives no timing. A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The next step, OpenROAD's link of the 117 MB netlist, flattens the hierarchy and was killed at 18 GB of memory, so no slack and no per-unit breakdown of the full size was reported. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
-- `make gls` passes for kn_csr, kn_maint, kn_ingress, kn_dist_rsp and kn_data_bank (*Synthesis and layout*, section "Gate-level check"). `make gls-top` (the top-level smoke test on the layout-size kn_top netlist) has not run on a kn_top netlist, because the layout-size kn_top synthesis had not finished. Verilator builds that netlist after Yosys has replaced every cell by its Liberty function. This route passed the eleven kn_csr unit tests on the kn_csr netlist, and the kn_data netlist went through Verilator's front end but was not compiled or simulated. syn/gls_top.py passes with the RTL kn_top standing in for the netlist. The time and memory of the kn_top build are not known.
+- `make gls` passes for kn_csr, kn_maint, kn_ingress, kn_dist_rsp and kn_data_bank (*Synthesis and layout*, section "Gate-level check"). `make gls-top` (the top-level smoke test on the layout-size kn_top netlist) has not passed. Its one run on that netlist converted the cells to their Liberty functions in 12 minutes (6.4 GB, 3.19 million gates), and then the kernel killed its Verilator build for lack of memory at 6.3 GB, while other builds shared the machine, so the smoke test did not run. The same route passed the eleven kn_csr unit tests on the kn_csr netlist, and syn/gls_top.py passes with the RTL kn_top standing in for the netlist.
 - The full-size top-level tests (`make test-full`) are not part of CI, because their model alone takes more than half an hour to build. kn_slice takes its sizes from kn_cfg_pkg, so Verilator 5.052 builds the full-size model with kn_slice as one hierarchical block, about 126 MB of C++ instead of about 350 MB. It built in 2,185 s with four compile jobs on the loaded machine (at most 0.63 GB in one process), where the flat build had taken about two and a half hours. The block is called through a generated wrapper at every change of a slice input, so the model runs more slowly than a flat one: at the layout size the hierarchical build ran the smoke test four to six times slower. Verilator also applies a bind on kn_slice to that wrapper, where kn_slice_chk samples undriven nets and fails when reset ends, so the full build binds the checker to kn_mshr (*Knighton-LLC verification plan*, section "Sizes"). On this model `test_hit_latency_full` passed from random initial state: the worst unloaded read hit over the ten ports and sixteen slices took 13 cycles against 14 (53,540 cycles simulated, 1,829 s of run time). On the current RTL `test_smoke_every_port_every_slice_full` passed too (every one of the 10 ports to every one of the 16 slices, checked against the reference model, about 75 minutes of run time on the loaded machine). The other full-size tests have no result on the current RTL (the eight-port read hits and the clean miss stream were started on it and had not finished after 80 minutes): the first cycle after reset, same-ID bursts over all slices, two slices on one port, the random bursts, the eight-port read hits, the hit mix, the miss streams and the all-feature test.
 - The full-size variant of the all-feature random test (`test_all_features_full`) has not run and keeps its expected-failure mark. The layout variant passes on seeds 11, 12 and 13. Seed 12 had failed on a partial core write to a line whose memory reads fail, which the design wrote around with OKAY because no way was an allocation candidate during a power change. *Knighton-LLC interface* allows that, so the reference model now accepts OKAY or the fill's error for any write to such a line except an atomic. The response of a write merged into a failing fill is therefore no longer checked by its BRESP alone; the later reads and the final memory compare still check its bytes.
 - The faults of the third design-review table (*Design review*, "Review of the pipelined data path and the table changes") are fixed, or for the deferred monitor update seen in T5 were already met by the RTL, each with a unit test that hangs or fails on the earlier RTL. Each also has a top-level test at the ports (`test_fill_errors_mshr_full`, `test_read_hit_behind_locked_bank`, `test_merge_walk_beside_locked_row`, `test_exclusive_miss_then_hit_same_id`, `test_exclusive_write_across_retirement`). Cases 2, 4 and 5 failed at the ports on the earlier RTL and pass now. The sweeps of `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce the response FIFO wait or the monitor lookup hole on the earlier RTL either, so they show the fixed behaviour without having shown the fault.
