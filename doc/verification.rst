@@ -180,22 +180,64 @@ Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the
    * - ``test_hit_latency_full``
      - the unloaded read-hit latency from each of the ten ports to each of the sixteen slices, worst case against 14 cycles
 
-Only ``test_hit_latency_full`` has run on the current RTL, with the hierarchical model:
+The full-size tests were run on the current RTL from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare, and that walk of 32,768 ways per slice alone is about 30,000 cycles, so even the shortest test takes more than an hour on that machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 34 26 20 20
 
    * - full-size test
      - result
      - cycles simulated
      - run time
+   * - ``test_smoke_every_port_every_slice_full``
+     - passed
+     - 40,628
+     - 2,004 s
+   * - ``test_two_slices_one_port_full``
+     - passed
+     - 36,390
+     - 5,549 s
+   * - ``test_random_hot_lines_full``
+     - passed
+     - 41,286
+     - 5,867 s
+   * - ``test_read_hits_full``
+     - passed, 1.000 lines per cycle (at least 0.95)
+     - 56,990
+     - 5,369 s
+   * - ``test_hit_mix_strobed_full``
+     - passed, 0.894 lines per cycle (at least 0.85)
+     - 59,214
+     - 6,784 s
+   * - ``test_first_cycle_after_reset_full``
+     - not finished
+     -
+     -
+   * - ``test_bursts_same_id_across_slices_full``
+     - not finished
+     -
+     -
+   * - ``test_miss_stream_clean_full``
+     - not finished
+     -
+     -
+   * - ``test_miss_stream_dirty_full``
+     - not finished
+     -
+     -
    * - ``test_hit_latency_full``
-     - passed, worst 13 cycles (at most 14)
-     - 53,540
-     - 1,829 s
+     - not finished
+     -
+     -
+   * - ``test_all_features_full``
+     - not finished
+     -
+     -
 
-The model took 2,185 s to build with four compile jobs on the shared machine. Every full-size test ends with a clean of all lines and a memory compare, and a trial run of the smoke test from zero initial state simulated 40,628 cycles, so each full-size test can be expected to take half an hour or more on that machine.
+A test marked "not finished" has no result on the current RTL. It either was still running or had not started when the results above were collected, because the five workers were taken by the longer tests. The two miss streams and the all-feature test were still running, and the first cycle after reset, the same-ID bursts and the read-hit latency were waiting for a worker.
+
+``test_hit_latency_full`` passed once on an earlier state of the RTL, before the response buffers of ``kn_dist`` became the shared RAMs of ``kn_dist_rsp``, which lie on the read-hit path. The worst unloaded read hit over the ten ports and sixteen slices then took 13 cycles against 14 (53,540 cycles simulated, 1,829 s of run time). That figure is not a result on the current RTL.
 
 All tests
 ---------
@@ -610,6 +652,6 @@ The miss streams first fill the slice with resident lines (clean or dirty) and t
 Status
 ======
 
-The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants the read-hit latency test and the smoke test of every port to every slice have run on the current RTL and pass (see Sizes).
+The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants five have passed on the current RTL and the others have not finished (see Sizes).
 
 The cover points were first collected on the design from the tests named above. Bins that only the all-feature test reaches are recorded only when it passes, because a failing test writes no database, so they stay empty in a full run while it is an expected failure. Three directed tests reach the bins that the last full run missed or that only random traffic had reached: ``test_write_back_buffer_full``, ``test_atomics_reserved_opcodes`` (opcodes 12 to 14 had come only from random traffic) and ``test_regulator_throttles_beside_hits`` (``throttled`` and case 6 had come only from a regulator window of the all-feature test). Line and branch coverage and the cover points are reported by ``make coverage`` (see Code coverage). In the last run of ``make ci`` every bin of all 41 cover points was hit, and the lines and branches of rtl/ reached 97.0% each.

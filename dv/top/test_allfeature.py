@@ -8,8 +8,8 @@ pytestmark = pytest.mark.top
 
 LAYOUT_SEEDS = [11, 12, 13]
 
-# Kept as an expected failure until it has run once
-NOT_RUN_FULL = pytest.mark.xfail(reason="not run at the full size yet", strict=False)
+# Kept as an expected failure until a full-size run has finished
+NOT_RUN_FULL = pytest.mark.xfail(reason="no full-size run has finished yet", strict=False)
 
 
 @pytest.mark.parametrize("seed", LAYOUT_SEEDS)
