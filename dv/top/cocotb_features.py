@@ -651,6 +651,29 @@ async def maint_under_traffic(dut):
 
 
 @cocotb.test()
+async def maint_walk_internal_share(dut):
+    """A clean of all lines gets at most INTERNAL_SHARE picks in 16 cycles, even with no traffic."""
+    tb = KnTb(dut)
+    await tb.start()
+    regs = tb.regs
+    for slice_index in range(tb.cfg.num_slices):
+        for addr in lines_of_slice(tb.cfg, slice_index, 16, start=0x28_0000_0000):
+            await tb.ports[0].write_line(addr, random_line(tb.rng))
+    await tb.drain()
+    slots = 4
+    await regs.write_fields("INTERNAL_SHARE", slots=slots)
+    start = tb.now()
+    await regs.clean_all()
+    cycles = tb.now() - start
+    # Every way of a slice is one operation of the walk
+    bound = tb.cfg.lines_per_slice * 16 // slots
+    tb.figure("clean_all_cycles", cycles, bound)
+    await tb.finish()
+    assert cycles >= bound, (f"clean of all lines took {cycles} cycles at INTERNAL_SHARE {slots}, "
+                             f"at least {bound} expected")
+
+
+@cocotb.test()
 async def power_down_under_traffic(dut):
     tb = KnTb(dut, timing=Timing(read_latency=30, write_latency=30))
     await tb.start()

@@ -99,6 +99,11 @@ def test_maint_under_traffic():
     run_top("cocotb_features", "maint_under_traffic", "layout")
 
 
+@known_issue("a clean of all lines runs one way per cycle whatever INTERNAL_SHARE holds")
+def test_maint_walk_internal_share():
+    run_top("cocotb_features", "maint_walk_internal_share", "layout")
+
+
 def test_power_down_under_traffic():
     run_top("cocotb_features", "power_down_under_traffic", "layout")
 
