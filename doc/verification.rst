@@ -180,7 +180,7 @@ Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the
    * - ``test_hit_latency_full``
      - the unloaded read-hit latency from each of the ten ports to each of the sixteen slices, worst case against 14 cycles
 
-The full-size tests were run on the current RTL from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare, and that walk of 32,768 ways per slice alone is about 30,000 cycles, so even the shortest test takes more than an hour on that machine.
+The full-size tests were run on the current RTL from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 36,000 cycles.
 
 .. list-table::
    :header-rows: 1
