@@ -205,7 +205,7 @@ The full-size tests were run on the current RTL from one model build, which took
    * - ``test_read_hits_full``
      - passed, 1.000 lines per cycle (at least 0.95)
      - 56,990
-     - 5,369 s
+     - 2,680 s
    * - ``test_hit_mix_strobed_full``
      - passed, 0.894 lines per cycle (at least 0.85)
      - 59,214
