@@ -163,6 +163,10 @@ Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the
      - what the full size adds
    * - ``test_smoke_every_port_every_slice_full``
      - a write and a read-back on another port for each of the 160 port and slice pairs
+   * - ``test_miss_stream_dirty_full``
+     - passed, 0.697 lines per cycle (at least 0.50)
+     - 147,494
+     - 10,224 s
    * - ``test_first_cycle_after_reset_full``
      - initialization of 2,048 sets within ``NUM_SETS`` + 64 cycles, writes from all ten ports in flight at the second reset
    * - ``test_bursts_same_id_across_slices_full``
@@ -210,6 +214,10 @@ The full-size tests were run on the current RTL from one model build, which took
      - passed, 0.894 lines per cycle (at least 0.85)
      - 59,214
      - 6,784 s
+   * - ``test_miss_stream_dirty_full``
+     - passed, 0.697 lines per cycle (at least 0.50)
+     - 147,494
+     - 10,224 s
    * - ``test_first_cycle_after_reset_full``
      - passed
      - 37,042
@@ -222,10 +230,6 @@ The full-size tests were run on the current RTL from one model build, which took
      - not finished
      -
      -
-   * - ``test_miss_stream_dirty_full``
-     - not finished, 0.697 lines per cycle measured (at least 0.50)
-     -
-     -
    * - ``test_hit_latency_full``
      - not finished
      -
@@ -235,7 +239,7 @@ The full-size tests were run on the current RTL from one model build, which took
      -
      -
 
-A test marked "not finished" has no result on the current RTL. It either was still running or had not started when the results above were collected, because the five workers were taken by the longer tests. The two miss streams and the all-feature test were still running, and the same-ID bursts and the read-hit latency were waiting for a worker. The dirty miss stream had logged its figure, 0.697 lines per cycle at cycle 114,682, and was in its clean of all lines and memory compare, so the figure is not yet backed by the end-of-test checks.
+A test marked "not finished" has no result on the current RTL. It either was still running or had not started when the results above were collected, because the five workers were taken by the longer tests. The clean miss stream, the read-hit latency and the all-feature test were still running, and the same-ID bursts were waiting for the worker of the all-feature test.
 
 ``test_hit_latency_full`` passed once on an earlier state of the RTL, before the response buffers of ``kn_dist`` became the shared RAMs of ``kn_dist_rsp``, which lie on the read-hit path. The worst unloaded read hit over the ten ports and sixteen slices then took 13 cycles against 14 (53,540 cycles simulated, 1,829 s of run time). That figure is not a result on the current RTL.
 
@@ -655,7 +659,7 @@ The miss streams first fill the slice with resident lines (clean or dirty) and t
 Status
 ======
 
-The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants six have passed on the current RTL and the others have not finished (see Sizes).
+The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants seven have passed on the current RTL and the others have not finished (see Sizes).
 
 ``test_maint_walk_internal_share`` fails and is marked as an expected failure. With no traffic a clean of all lines takes 4,116 cycles at the layout size, where INTERNAL_SHARE 4 allows at most 4 picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice. A probe that wrote 32 lines per slice and then cleaned all lines measured 4,116 cycles at INTERNAL_SHARE 16, 4 and 1 alike, so the walk runs at about one way per cycle whatever the register holds (*Knighton-LLC interface*, section "Scrubber and internal share").
 

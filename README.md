@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices); the full size is linted and elaborated, and its model builds with kn_slice compiled once; six of the eleven full-size tests have passed on the current RTL and the others have not finished (see known issues) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices); the full size is linted and elaborated, and its model builds with kn_slice compiled once; seven of the eleven full-size tests have passed on the current RTL and the others have not finished (see known issues) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix and level wakes, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage, read-modify-write row locks, 8-entry response FIFOs | built and tested |
@@ -45,7 +45,7 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 | read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-full` (test_read_hits_full) |
 | 2:1 read:write hit mix, full size, seven reading core ports and one writing | >= 0.85 lines/cycle | 0.894 | `make test-full` (test_hit_mix_strobed_full) |
 | streaming misses, clean victims, full size | >= 0.70 lines/cycle | not finished | `make test-full` (test_miss_stream_clean_full) |
-| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | not finished (0.697 logged before the end-of-test checks) | `make test-full` (test_miss_stream_dirty_full) |
+| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | 0.697 | `make test-full` (test_miss_stream_dirty_full) |
 | unloaded read-hit latency, full size, worst of 10 ports and 16 slices | <= 14 cycles | not finished on the current RTL (13 on an earlier RTL, see known issues) | `make test-full` (test_hit_latency_full) |
 | partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test-top` (test_partition_isolation) |
 | MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` (dv/unit/mshr_mem test_reuse_period) |
@@ -60,9 +60,9 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 253 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 209 ps (`make synth UNIT=kn_mshr SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, which has not been made.
 - The full-size `make synth` of kn_top gives no timing. A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The next step, OpenROAD's link of the 117 MB netlist, flattens the hierarchy and was killed at 18 GB of memory, so no slack and no per-unit breakdown of the full size was reported. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
 - `make gls` checks kn_csr, kn_maint, kn_ingress and kn_dist_rsp. The last two wrappers passed on the netlists of their layout runs with the same Icarus command run by hand; the whole `make gls` has not been run since they joined. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run, because the layout-size kn_top synthesis it needs has not been made.
-- The full-size top-level tests (`make test-full`) are not part of CI, because their model alone takes more than half an hour to build. kn_slice takes its sizes from kn_cfg_pkg, so Verilator 5.052 builds the full-size model with kn_slice as one hierarchical block, about 126 MB of C++ instead of about 350 MB. It built in 2,185 s with four compile jobs on the loaded machine (at most 0.63 GB in one process), where the flat build had taken about two and a half hours. The block is called through a generated wrapper at every change of a slice input, so the model runs more slowly than a flat one: at the layout size the hierarchical build ran the smoke test four to six times slower. Verilator also applies a bind on kn_slice to that wrapper, where kn_slice_chk samples undriven nets and fails when reset ends, so the full build binds the checker to kn_mshr (*Knighton-LLC verification plan*, section "Sizes"). On the current RTL, run up to five at a time on the loaded machine at 6 to 20 simulated cycles per second, these passed: the smoke test of every port to every slice (40,628 cycles, 2,004 s), the first cycle after reset (37,042 cycles, 1,164 s), two slices on one port (36,390 cycles, 5,549 s), 4,500 random bursts to hot lines in every slice (41,286 cycles, 5,867 s), the eight-port read hits at 1.000 lines per cycle (56,990 cycles, 2,680 s) and the hit mix of seven reading ports and one writing at 0.894 lines per cycle (59,214 cycles, 6,784 s). These had not finished and have no result on the current RTL: same-ID bursts over all slices, the two miss streams, the read-hit latency and the all-feature test (the miss streams and the all-feature test were still running, the others were waiting for a worker). The dirty miss stream had logged 0.697 lines per cycle against 0.50 and was still in its clean of all lines and memory compare. `test_hit_latency_full` passed on an earlier state of the RTL, before the kn_dist response RAMs that lie on the read-hit path (13 cycles against 14, 53,540 cycles simulated, 1,829 s), so that figure is not a result on the current RTL. Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 36,000 cycles.
+- The full-size top-level tests (`make test-full`) are not part of CI, because their model alone takes more than half an hour to build. kn_slice takes its sizes from kn_cfg_pkg, so Verilator 5.052 builds the full-size model with kn_slice as one hierarchical block, about 126 MB of C++ instead of about 350 MB. It built in 2,185 s with four compile jobs on the loaded machine (at most 0.63 GB in one process), where the flat build had taken about two and a half hours. The block is called through a generated wrapper at every change of a slice input, so the model runs more slowly than a flat one: at the layout size the hierarchical build ran the smoke test four to six times slower. Verilator also applies a bind on kn_slice to that wrapper, where kn_slice_chk samples undriven nets and fails when reset ends, so the full build binds the checker to kn_mshr (*Knighton-LLC verification plan*, section "Sizes"). On the current RTL, run up to five at a time on the loaded machine at 6 to 20 simulated cycles per second, these passed: the smoke test of every port to every slice (40,628 cycles, 2,004 s), the first cycle after reset (37,042 cycles, 1,164 s), two slices on one port (36,390 cycles, 5,549 s), 4,500 random bursts to hot lines in every slice (41,286 cycles, 5,867 s), the eight-port read hits at 1.000 lines per cycle (56,990 cycles, 2,680 s) the hit mix of seven reading ports and one writing at 0.894 lines per cycle (59,214 cycles, 6,784 s) and the dirty-victim miss stream at 0.697 lines per cycle (147,494 cycles, 10,224 s). These had not finished and have no result on the current RTL: same-ID bursts over all slices (waiting for a worker), the clean-victim miss stream, the read-hit latency and the all-feature test (still running). `test_hit_latency_full` passed on an earlier state of the RTL, before the kn_dist response RAMs that lie on the read-hit path (13 cycles against 14, 53,540 cycles simulated, 1,829 s), so that figure is not a result on the current RTL. Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 36,000 cycles.
 - `test_maint_walk_internal_share` fails and is marked as an expected failure: a clean of all lines with no traffic takes 4,116 cycles at the layout size, where INTERNAL_SHARE at its reset value 4 allows at most 4 internal picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice (*Knighton-LLC interface*, section "Scrubber and internal share"). A probe measured the same 4,116 cycles at INTERNAL_SHARE 16, 4 and 1, so the maintenance walk is not limited by the register. The full-size tests show the same, since their clean of all lines, which needs at least 131,072 cycles at that setting, fits into runs of 36,390 to 59,214 cycles.
-- The full-size variant of the all-feature random test (`test_all_features_full`, seed 21, 6,000 operations in six phases) keeps its expected-failure mark, because no run of it has finished. The run on the current RTL had passed every check of its first two phases and reached cycle 86,725 in 2 h 15 min when these results were collected. At the full size its maintenance walks and way power changes cover 32,768 ways per slice, and at that rate the six phases take about seven hours on the loaded machine. The layout variant passes on seeds 11, 12 and 13. Seed 12 had failed on a partial core write to a line whose memory reads fail, which the design wrote around with OKAY because no way was an allocation candidate during a power change. *Knighton-LLC interface* allows that, so the reference model now accepts OKAY or the fill's error for any write to such a line except an atomic. The response of a write merged into a failing fill is therefore no longer checked by its BRESP alone; the later reads and the final memory compare still check its bytes.
+- The full-size variant of the all-feature random test (`test_all_features_full`, seed 21, 6,000 operations in six phases) keeps its expected-failure mark, because no run of it has finished. The run on the current RTL had passed every check of its first three phases, up to cycle 151,839, in 2 h 50 min when these results were collected. At the full size its maintenance walks and way power changes cover 32,768 ways per slice, and at that rate the six phases take about six hours on the loaded machine. The layout variant passes on seeds 11, 12 and 13. Seed 12 had failed on a partial core write to a line whose memory reads fail, which the design wrote around with OKAY because no way was an allocation candidate during a power change. *Knighton-LLC interface* allows that, so the reference model now accepts OKAY or the fill's error for any write to such a line except an atomic. The response of a write merged into a failing fill is therefore no longer checked by its BRESP alone; the later reads and the final memory compare still check its bytes.
 - The faults of the third design-review table (*Design review*, "Review of the pipelined data path and the table changes") are fixed, or for the deferred monitor update seen in T5 were already met by the RTL, each with a unit test that hangs or fails on the earlier RTL. Each also has a top-level test at the ports (`test_fill_errors_mshr_full`, `test_read_hit_behind_locked_bank`, `test_merge_walk_beside_locked_row`, `test_exclusive_miss_then_hit_same_id`, `test_exclusive_write_across_retirement`). Cases 2, 4 and 5 failed at the ports on the earlier RTL and pass now. The sweeps of `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce the response FIFO wait or the monitor lookup hole on the earlier RTL either, so they show the fixed behaviour without having shown the fault.
 - Replay waits for a line or a set (a full or closed secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock) are still woken by events, with a window of the push cycle and the two before it; the waits for an MSHR, a write-back entry, a tracking entry and response FIFO space are levels. A level for the others needs per-entry status that the tag pipe's ports do not carry. An exclusive access of a pair with a deferred monitor set pending is woken by any MSHR retirement and may replay more than once.
 - The replay queue counts an MSHR as available from its fill until it sees the retirement event, and the free count that T3 reads now includes an entry in the cycle it retires, so one entry counts twice toward the MSHR waiters for two cycles instead of one. A waiter woken on that count can replay once more, which costs a pipe slot but no correctness. Found by reading the design, not measured.
