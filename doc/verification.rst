@@ -163,10 +163,6 @@ Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the
      - what the full size adds
    * - ``test_smoke_every_port_every_slice_full``
      - a write and a read-back on another port for each of the 160 port and slice pairs
-   * - ``test_miss_stream_dirty_full``
-     - passed, 0.697 lines per cycle (at least 0.50)
-     - 147,494
-     - 10,224 s
    * - ``test_first_cycle_after_reset_full``
      - initialization of 2,048 sets within ``NUM_SETS`` + 64 cycles, writes from all ten ports in flight at the second reset
    * - ``test_bursts_same_id_across_slices_full``
