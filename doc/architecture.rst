@@ -61,7 +61,7 @@ The response buffers sit in ``kn_dist_rsp``, one instance for the data lane and 
 
 Every cycle each port picks, round-robin, one slice that holds or is just delivering an entry for it, and each slice grants one of the ports that picked it, also round-robin. A port moves its pointer only when its pick is granted, so two ports that picked the same slice try different slices next time. A port therefore takes at most one entry per cycle and a slice RAM is read at most once. The bound checker ``kn_dist_rsp_chk`` asserts both, and that an entry is granted within 16 x 10 + 12 cycles at the full size.
 
-An entry is taken out of a pair in arrival order. A flit that arrives for a pair with nothing stored can be granted in its arrival cycle. It is then held in a bypass register of its slice instead of being read back from the RAM, so the unloaded hit path has the same length as with a flop buffer. The flit is written into the RAM all the same, at the pair's write pointer, and since the pointer does not move, the next flit of the pair overwrites the row. This keeps the RAM write enable independent of the allocator. A granted entry reaches its port one cycle after the grant, from the bypass register or the RAM output, and the credit goes back to the slice one cycle later. The credit is delayed on purpose so that the credit loop stays at 4 cycles, the depth of the buffers.
+An entry is taken out of a pair in arrival order. Every arriving flit is first registered in the write register of its slice, and a flit that stays in the buffer is written into the RAM from that register in the next cycle, at the pair's write pointer. The RAM pins thus see only the unit's own flops and none of the port timing. This matters in layout, because the macros sit on a later branch of the clock tree than the flops that launch the flits, and a flit taken straight from the port failed hold at the macro data pins (*Synthesis and layout*, "Results"). A flit that arrives for a pair with nothing stored can be granted in its arrival cycle. It then skips the RAM and is delivered from the write register, so the unloaded hit path has the same length as with a flop buffer. A pair that was empty can also be granted in the cycle after its flit arrived, while that flit's write is still pending, and the RAM would then return the row's old contents. We recognize that grant by its read row matching the pending write row, and deliver the entry from a copy of the write register that is taken whenever a write is pending. For example, slice 0 delivers a flit for port 1 in cycle 20 while port 1 takes a line from slice 1. In cycle 21 port 1 picks slice 0, the flit is written into the RAM, and the entry leaves in cycle 22 from the copy. A granted entry reaches its port one cycle after the grant, from the write register, its copy or the RAM output, and the credit goes back to the slice one cycle later. The credit is delayed on purpose so that the credit loop stays at 4 cycles, the depth of the buffers.
 
 The request network carries headers on one lane and write data on another. The header buffers at a slice are its ingress queues, a read FIFO and a write FIFO for each source port. The data of a write, atomic or stash (512 bits and 64 strobes) goes into a two-line data buffer for that port at the slice. When ingress picks the request, its line is copied into the slice's 32-line write-data buffer (WDB) and the data credit goes back. Two lines per port are less than a credit round trip, so one port can only write one slice at half a line per cycle, but several ports together still give the slice one write per cycle. Because only the pick writes it, the WDB has a single writer and can be a RAM.
 

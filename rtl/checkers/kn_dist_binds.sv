@@ -106,12 +106,14 @@ bind kn_dist_rsp kn_dist_rsp_chk #(
     .NUM_PORTS (NUM_PORTS),
     .NUM_SLICES(NUM_SLICES),
     .DEPTH     (DEPTH),
-    .PORT_W    (kn_pkg::KN_PORT_W)
+    .PORT_W    (kn_pkg::KN_PORT_W),
+    .WIDTH     (WIDTH)
 ) u_kn_dist_rsp_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .slice_rsp_valid_i (slice_rsp_valid_i),
     .slice_rsp_port_i  (slice_rsp_port_i),
+    .slice_rsp_data_i  (slice_rsp_data_i),
     .rsp_slice_credit_o(rsp_slice_credit_o),
     .arrive            (arrive),
     .req               (req),
@@ -120,5 +122,6 @@ bind kn_dist_rsp kn_dist_rsp_chk #(
     .pop               (pop),
     .take_bypass       (take_bypass),
     .count_q           (count_q),
-    .rsp_port_valid_o  (rsp_port_valid_o)
+    .rsp_port_valid_o  (rsp_port_valid_o),
+    .rsp_port_data_o   (rsp_port_data_o)
 );

@@ -1,17 +1,21 @@
 // Bound checker of kn_dist_rsp: credits respected, one entry per port and per
-// slice RAM in a cycle, and every buffered entry granted within a bound.
+// slice RAM in a cycle, every buffered entry granted within a bound, and every
+// entry delivered with the data of the oldest flit of its pair.
 module kn_dist_rsp_chk #(
     parameter  int unsigned NUM_PORTS  = 10,
     parameter  int unsigned NUM_SLICES = 16,
     parameter  int unsigned DEPTH      = 4,
     parameter  int unsigned PORT_W     = 4,
-    localparam int unsigned CountW     = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH      = 8,
+    localparam int unsigned CountW     = $clog2(DEPTH + 1),
+    localparam int unsigned PtrW       = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic [NUM_SLICES-1:0]                            slice_rsp_valid_i,
     input logic [NUM_SLICES-1:0][   PORT_W-1:0]             slice_rsp_port_i,
+    input logic [NUM_SLICES-1:0][    WIDTH-1:0]             slice_rsp_data_i,
     input logic [NUM_SLICES-1:0][NUM_PORTS-1:0]             rsp_slice_credit_o,
     input logic [NUM_SLICES-1:0][NUM_PORTS-1:0]             arrive,
     input logic [NUM_SLICES-1:0][NUM_PORTS-1:0]             req,
@@ -20,7 +24,8 @@ module kn_dist_rsp_chk #(
     input logic [NUM_SLICES-1:0][NUM_PORTS-1:0]             pop,
     input logic [NUM_SLICES-1:0]                            take_bypass,
     input logic [NUM_SLICES-1:0][NUM_PORTS-1:0][CountW-1:0] count_q,
-    input logic [ NUM_PORTS-1:0]                            rsp_port_valid_o
+    input logic [ NUM_PORTS-1:0]                            rsp_port_valid_o,
+    input logic [ NUM_PORTS-1:0][    WIDTH-1:0]             rsp_port_data_o
 );
 
   // A pair that holds an entry is granted within this many cycles: its port
@@ -111,6 +116,80 @@ module kn_dist_rsp_chk #(
       assert property (wait_q < WaitW'(GrantBound))
       else $error("slice %0d port %0d: entry not granted in %0d cycles", slice, port, GrantBound);
     end
+  end
+
+  // Data of every pair, kept as a queue of its own, so that the bypass, the
+  // RAM and the forward of a pending write are all checked against it
+  logic [NUM_PORTS-1:0] expect_valid_q;
+  logic [NUM_PORTS-1:0][WIDTH-1:0] expect_data_q;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0][WIDTH-1:0] oldest;
+
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_model
+    for (genvar port = 0; port < NUM_PORTS; port++) begin : g_pair
+      logic [ WIDTH-1:0] model_q[DEPTH];
+      logic [  PtrW-1:0] head_q;
+      logic [  PtrW-1:0] tail_q;
+      logic [CountW-1:0] used_q;
+
+      assign oldest[slice][port] = (used_q == '0) ? slice_rsp_data_i[slice] : model_q[head_q];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          head_q <= '0;
+          tail_q <= '0;
+          used_q <= '0;
+        end else begin
+          if (arrive[slice][port]) begin
+            tail_q <= tail_q + 1'b1;
+          end
+          if (gnt[slice][port]) begin
+            head_q <= head_q + 1'b1;
+          end
+          used_q <= used_q + CountW'(arrive[slice][port]) - CountW'(gnt[slice][port]);
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (arrive[slice][port]) begin
+          model_q[tail_q] <= slice_rsp_data_i[slice];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expect_valid_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        expect_valid_q[port] <= 1'b0;
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+          if (gnt[slice][port]) begin
+            expect_valid_q[port] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_expect
+    always_ff @(posedge clk_i) begin
+      for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+        if (gnt[slice][port]) begin
+          expect_data_q[port] <= oldest[slice][port];
+        end
+      end
+    end
+
+    a_delivered_when_granted :
+    assert property (rsp_port_valid_o[port] == expect_valid_q[port])
+    else $error("port %0d: entry valid without a grant in the cycle before", port);
+
+    a_delivered_data :
+    assert property (rsp_port_valid_o[port] |-> rsp_port_data_o[port] == expect_data_q[port])
+    else $error("port %0d: entry data differs from the oldest flit of its pair", port);
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port_once

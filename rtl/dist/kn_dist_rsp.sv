@@ -8,6 +8,11 @@
 // empty buffer can be granted in its arrival cycle and skips the RAM. The
 // entry reaches the port one cycle after its grant, and its credit two cycles
 // after, which keeps the credit loop of the pair at four cycles.
+//
+// We register every arriving flit before it is written, so the RAM write pins
+// see only local flops and none of the port timing. The register doubles as
+// the bypass register. An entry granted while its own write is still pending
+// reads a copy of the write register instead of the RAM.
 module kn_dist_rsp
   import kn_pkg::*;
   import kn_dist_pkg::*;
@@ -62,11 +67,19 @@ module kn_dist_rsp
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] push;
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] pop;
 
+  // Write stage
+  logic [NUM_SLICES-1:0] write_valid_q;
+  logic [NUM_SLICES-1:0][RowW-1:0] write_row_q;
+  logic [NUM_SLICES-1:0][WIDTH-1:0] write_data_q;
+  logic [NUM_SLICES-1:0][WIDTH-1:0] written_data_q;
+  logic [NUM_SLICES-1:0][RowW-1:0] read_row;
+  logic [NUM_SLICES-1:0] forward;
+
   // Output stage
   logic [NUM_PORTS-1:0] port_valid_q;
   logic [NUM_PORTS-1:0][NUM_SLICES-1:0] port_sel_q;
   logic [NUM_SLICES-1:0] bypass_q;
-  logic [NUM_SLICES-1:0][WIDTH-1:0] bypass_data_q;
+  logic [NUM_SLICES-1:0] forward_q;
   logic [NUM_SLICES-1:0][WIDTH-1:0] ram_rdata;
   logic [NUM_SLICES-1:0][WIDTH-1:0] slice_out;
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] credit_early_q;
@@ -163,23 +176,48 @@ module kn_dist_rsp
     end
   end
 
-  // Buffer RAMs. Every arriving flit is written at its pair's write pointer;
-  // a bypassed one leaves the pointer where it is, so the row is written again
-  // by the next flit of the pair.
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_ram
-    logic [PortW-1:0] write_port;
-    logic [ RowW-1:0] write_row;
-    logic [ RowW-1:0] read_row;
+  // Write stage. Only a flit that stays in the buffer is written, and the
+  // data register takes every arrival because it also feeds the bypass.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_write
+    logic [PortW-1:0] arrive_port;
+    logic [ RowW-1:0] arrive_row;
 
-    assign write_port = PortW'(slice_rsp_port_i[slice]);
-    assign write_row  = {write_port, wr_ptr_q[slice][write_port]};
+    assign arrive_port = PortW'(slice_rsp_port_i[slice]);
+    assign arrive_row  = {arrive_port, wr_ptr_q[slice][arrive_port]};
 
-    always_comb begin
-      read_row = '0;
-      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-        if (gnt[slice][port]) read_row |= {PortW'(port), rd_ptr_q[slice][port]};
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_valid_q[slice] <= 1'b0;
+      end else begin
+        write_valid_q[slice] <= (push[slice] != '0);
       end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (push[slice] != '0) begin
+        write_row_q[slice] <= arrive_row;
+      end
+      if (slice_rsp_valid_i[slice]) begin
+        write_data_q[slice] <= slice_rsp_data_i[slice];
+      end
+      if (write_valid_q[slice]) begin
+        written_data_q[slice] <= write_data_q[slice];
+      end
+    end
+  end
+
+  // Buffer RAMs. A pop of the row whose write is pending would read the old
+  // contents, so that entry is forwarded from the written data copy.
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_ram
+    always_comb begin
+      read_row[slice] = '0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (gnt[slice][port]) read_row[slice] |= {PortW'(port), rd_ptr_q[slice][port]};
+      end
+    end
+
+    assign forward[slice] = take_stored[slice] && write_valid_q[slice]
+        && (read_row[slice] == write_row_q[slice]);
 
     kn_ram_1r1w #(
         .DEPTH(Rows),
@@ -187,32 +225,36 @@ module kn_dist_rsp
     ) u_ram (
         .clk_i     (clk_i),
         .pwr_down_i(1'b0),
-        .we_i      (arrive[slice] != '0),
-        .waddr_i   (write_row),
-        .wdata_i   (slice_rsp_data_i[slice]),
+        .we_i      (write_valid_q[slice]),
+        .waddr_i   (write_row_q[slice]),
+        .wdata_i   (write_data_q[slice]),
         .re_i      (take_stored[slice]),
-        .raddr_i   (read_row),
+        .raddr_i   (read_row[slice]),
         .rdata_o   (ram_rdata[slice])
     );
   end
 
-  // Bypass registers
+  // Output source of each slice
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bypass_q <= '0;
+      bypass_q  <= '0;
+      forward_q <= '0;
     end else begin
-      bypass_q <= take_bypass;
+      bypass_q  <= take_bypass;
+      forward_q <= forward;
     end
   end
 
-  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_bypass
-    always_ff @(posedge clk_i) begin
-      if (take_bypass[slice]) begin
-        bypass_data_q[slice] <= slice_rsp_data_i[slice];
+  for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice_out
+    always_comb begin
+      if (bypass_q[slice]) begin
+        slice_out[slice] = write_data_q[slice];
+      end else if (forward_q[slice]) begin
+        slice_out[slice] = written_data_q[slice];
+      end else begin
+        slice_out[slice] = ram_rdata[slice];
       end
     end
-
-    assign slice_out[slice] = bypass_q[slice] ? bypass_data_q[slice] : ram_rdata[slice];
   end
 
   // Port outputs
