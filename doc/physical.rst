@@ -183,10 +183,12 @@ every rising edge from the first one in reset to the end of the run. A wrapper
 per unit, syn/gls/<unit>.sv, ties the unit's inputs to idle values, names its
 control outputs and runs a short sequence of its own after reset. The target
 fails unless every unit prints ``GLS PASS``. A unit that joins the layout
-build gets a wrapper and an entry in ``GLS_UNITS``. The wrappers of
-``kn_ingress`` and ``kn_dist_rsp`` passed on the netlists of their layout runs
-with the same Icarus command, run by hand, and on the RTL in Verilator; the
-whole ``make gls`` has not been run since they joined.
+build gets a wrapper and an entry in ``GLS_UNITS``. The wrapper of
+``kn_ingress`` passed on the netlist of its layout run with the same Icarus
+command, run by hand, and on the RTL in Verilator. The wrapper of
+``kn_dist_rsp`` passed on the synthesized netlist of the registered-write RTL
+(``make gls-run GLS_RUN_UNIT=kn_dist_rsp``). The whole ``make gls`` has not
+been run since they joined.
 
 .. list-table::
    :header-rows: 1
@@ -289,10 +291,10 @@ macros.
      - 719
      - ``make synth UNIT=kn_dist_port SIZE=layout``
    * - ``kn_dist_rsp`` (read-line lane)
-     - 8,525 (18)
-     - 5,354
-     - 755
-     - 1,406
+     - 13,977 (18)
+     - 6,046
+     - 828
+     - 1,504
      - ``make synth UNIT=kn_dist_rsp SIZE=layout``
 
 .. list-table:: Synthesis at the full size
@@ -317,10 +319,10 @@ macros.
      - 1,332
      - ``make synth UNIT=kn_maint SIZE=full``
    * - ``kn_dist_rsp`` (read-line lane)
-     - 139,626 (144)
-     - 51,050
-     - 461
-     - 1,071
+     - 186,166 (144)
+     - 57,287
+     - 413
+     - 1,052
      - ``make synth UNIT=kn_dist_rsp SIZE=full``
    * - ``kn_dist_port`` (one port)
      - 43,983 (10)
@@ -337,13 +339,16 @@ peak of 380 MB. The other units and ``kn_top`` have not been synthesized at
 the full size.
 
 The full-size ``kn_dist_rsp`` of the read-line lane holds sixteen slice RAMs of
-40 x 521 bits (nine fakeregfile_64x64 macros each), the 16 bypass registers
-and the port crossbar. Its worst path runs from the port field of an arriving
-flit (``slice_rsp_port_i``, with the 705 ps input budget) through the port and
-slice arbiters into the read enable of a slice RAM (depth 20). The read row is
-an AND-OR of the grant one-hot and the write row takes the arriving flit's own
-port field, because a read row encoded from the grant after both arbiters
-missed the clock by 150 ps. The run took 25 minutes with a peak of 1.2 GB. The
+40 x 521 bits (nine fakeregfile_64x64 macros each), the write register of each
+slice with its copy, and the port crossbar. Its worst path runs from the port
+field of an arriving flit (``slice_rsp_port_i``, with the 705 ps input budget)
+through the port and slice arbiters and the compare of the read row with the
+pending write row into the forward flag of a slice (depth 18). The read row is
+an AND-OR of the grant one-hot, because a read row encoded from the grant
+after both arbiters missed the clock by 150 ps. Registering the RAM writes
+took the unit from 139,626 to 186,166 cells, for the 16 x 521-bit copy
+registers, the enable multiplexers of both registers and the third input of
+the slice output multiplexer. The run took 27 minutes with a peak of 1.5 GB. The
 full-size ``kn_dist_port`` differs from
 the layout one only in the request-side credits and valids of sixteen slices,
 and its run took 7 minutes with a peak of 0.6 GB. The acknowledgement lane of
@@ -539,11 +544,17 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``u_rob.next_q``
      - the same start into the link of that burst
    * - ``kn_dist_rsp``
-     - 675
+     - 828
+     - 10
+     - ``slice_rsp_valid_i[1]``
+     - ``forward_q[1]``
+     - valid of an arriving flit through the port and slice arbiters and the compare of the read row with the pending write row into the forward flag of slice 1
+   * - ``kn_dist_rsp``
+     - 1,008
      - 8
-     - ``slice_rsp_port_i[1]``
+     - ``slice_rsp_valid_i[1]``
      - slice 1 RAM ``raddr_in``
-     - port of an arriving flit through the port and slice arbiters into the read address of the slice RAM
+     - the same arbiters into the read address of the slice RAM
    * - ``kn_data``
      - 153
      - 21
@@ -583,8 +594,8 @@ the unit meets the clock with 253 ps to spare. That run took 60 minutes with a
 peak of 1.1 GB on a loaded machine.
 
 Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
-``kn_dist_rsp`` are under the 40,000-cell layout limit, and ``kn_ingress`` and
-``kn_dist_rsp`` have not been laid out yet. ``kn_dist_port`` is 2,547 cells
+``kn_dist_rsp`` are under the 40,000-cell layout limit, and ``kn_dist_rsp``
+has not been signed off yet. ``kn_dist_port`` is 2,547 cells
 over it. The other units are refused by ``make pnr`` until they are split or
 reduced. The
 largest contributors are flop tables that could be RAMs or could be shared:
@@ -635,10 +646,17 @@ their own.
 found no site for one of 267 more hold buffers (``make pnr UNIT=kn_dist_rsp``,
 50 minutes of flow steps, peak 0.9 GB). Clock tree synthesis had already added
 1,503 hold buffers and left 85 ps of hold violation at the write data pins of
-the slice RAM macros, which take the arriving flit straight from the ports.
-The macro clock pins sit on their own branch of the tree and see a later
-clock than the register that the port delays refer to, so that pin alone does
-not describe them. ``make pnr`` has not run for ``kn_dist_port``, which is
+the slice RAM macros, which then took the arriving flit straight from the
+ports. The fakeregfile macros need 50 ps of hold at every input, while an
+input port promises only its 30 ps minimum delay, and in that run the macro
+clock pins saw the clock about 2 ps after the reference register. Every data
+pin therefore needed its own delay, and placing that many buffers beside the
+macro pins failed. We now register the write enable, row and data inside the
+unit (*Knighton-LLC microarchitecture*, "Networks and credits"), so the macro
+pins are driven by the unit's own flops, and the port timing, the delivery
+cycle and the credit cycle stay as they were. The second layout on that RTL has
+not run yet.
+``make pnr`` has not run for ``kn_dist_port``, which is
 still over the cell limit. The first ``kn_ingress`` layout stopped at clock
 tree synthesis, where hold repair ran out of its buffer allowance after 8,855
 buffers with the ports timed from the ideal clock edge. The second, with the
