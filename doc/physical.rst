@@ -108,9 +108,9 @@ UNIT=kn_dist_rsp``), and it is laid out on its own (``make pnr
 UNIT=kn_dist_rsp``). A replicated part is synthesized with the
 parameters of the layout build that it declares and its own defaults for the
 rest, and it is built from the unit file list that holds its module, so any
-module can be named in ``UNIT``. ``kn_data`` is meant to be laid out as one
-data bank with its stages in the same way once that part is a module of its
-own.
+module can be named in ``UNIT``. ``kn_data`` is laid out in the same way as
+one data bank, ``kn_data_bank`` (``make pnr UNIT=kn_data_bank``), a bank's
+way RAMs with its queue and command register.
 
 The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 (``WC`` and ``BC``) are checked at sign-off. The macros have one library each,
@@ -290,6 +290,12 @@ macros.
      - 266
      - 719
      - ``make synth UNIT=kn_dist_port SIZE=layout``
+   * - ``kn_data_bank`` (one bank)
+     - 26,526 (48)
+     - 77,326
+     - 604
+     - 1,586
+     - ``make pnr UNIT=kn_data_bank``, synthesis step
    * - ``kn_dist_rsp`` (read-line lane)
      - 13,977 (18)
      - 6,046
@@ -595,7 +601,8 @@ peak of 1.1 GB on a loaded machine.
 
 Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
 ``kn_dist_rsp`` are under the 40,000-cell layout limit, and ``kn_dist_rsp``
-has not been signed off yet. ``kn_dist_port`` is 2,547 cells
+has not been signed off yet. The first layout of ``kn_data_bank`` has no
+result yet. ``kn_dist_port`` is 2,547 cells
 over it. The other units are refused by ``make pnr`` until they are split or
 reduced. The
 largest contributors are flop tables that could be RAMs or could be shared:
