@@ -69,6 +69,11 @@ RAM_CASES = [
     ("asap7", "1r1w", 32, 64),
     ("asap7", "1rw", 600, 80),
     ("asap7", "1r1w", 300, 100),
+    ("asap7", "1r1w", 64, 24),
+    ("asap7", "1r1w", 40, 72),
+    ("asap7", "1r1w", 8, 521),
+    ("asap7", "1r1w", 64, 12),
+    ("asap7", "1rw", 16, 80),
 ]
 
 
@@ -79,6 +84,18 @@ def test_ram(build, kind, depth, width):
         COMMON if build == "behavioral" else ASAP7,
         "cocotb_ram",
         name=f"ram_{build}_{kind}_{depth}x{width}",
+        parameters={"DEPTH": depth, "WIDTH": width},
+        extra_env={"KN_KIND": kind, "KN_DEPTH": str(depth), "KN_WIDTH": str(width)},
+    )
+
+
+@pytest.mark.parametrize("kind,depth,width", [case[1:] for case in RAM_CASES if case[0] == "asap7"])
+def test_ram_mapping(kind, depth, width):
+    kn_sim.run(
+        f"kn_ram_{kind}",
+        ASAP7,
+        "cocotb_ram_map",
+        name=f"ram_asap7_{kind}_{depth}x{width}",
         parameters={"DEPTH": depth, "WIDTH": width},
         extra_env={"KN_KIND": kind, "KN_DEPTH": str(depth), "KN_WIDTH": str(width)},
     )

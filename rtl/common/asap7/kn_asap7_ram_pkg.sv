@@ -1,14 +1,21 @@
-// ASAP7 macro shapes and the choice of shape for a RAM wrapper.
+// ASAP7 macro shapes and the choice between flops and macros for a RAM wrapper.
 //
-// A wrapper takes the shape that gives the least cost, counted as the macro
-// area with its 2 um placement halo on every side plus a fixed allowance for
-// each macro, because many small macros cost routing and placement effort
-// that their area does not show.
+// An array goes into macros when it has at least MacroMinBits bits and
+// MacroMinDepth rows and some shape tiles it in no more area, halo included,
+// than its bits would take as bare flops (DFFHQNx1, 0.2916 um^2, before the
+// enable and read multiplexer that a flop array also needs). Among the shapes
+// that qualify, the wrapper takes the least cost, counted as the macro area
+// with its 2 um placement halo on every side plus a fixed allowance for each
+// macro, because many small macros cost routing and placement effort that
+// their area does not show.
 package kn_asap7_ram_pkg;
 
-  // Arrays below this size stay in flops; a 64 x 64 table exactly fills one
-  // fakeregfile macro, so it is tiled
-  localparam int unsigned FlopLimitBits = 4096;
+  // Mapping rule
+  localparam longint unsigned MacroMinBits = 1024;
+  localparam int unsigned MacroMinDepth = 32;
+  // Areas in units of 0.0001 um^2
+  localparam longint unsigned AreaScale = 10000;
+  localparam longint unsigned FlopAreaScaled = 2916;
   localparam longint unsigned MacroAllowance = 500;
 
   // One-port fakeram7 macros
@@ -98,6 +105,53 @@ package kn_asap7_ram_pkg;
     return ((depth + macro_depth - 1) / macro_depth) * ((width + macro_width - 1) / macro_width);
   endfunction
 
+  // Tiled macro area against the array in flops
+  function automatic bit tiling_smaller_than_flops(
+      int unsigned depth, int unsigned width, int unsigned macro_depth, int unsigned macro_width,
+      longint unsigned halo_area);
+    longint unsigned flop_area = longint'(depth) * longint'(width) * FlopAreaScaled;
+    longint unsigned macro_area = longint'(tile_count(
+        depth, width, macro_depth, macro_width
+    )) * halo_area * AreaScale;
+    return macro_area <= flop_area;
+  endfunction
+
+  function automatic bit array_size_allows_macros(int unsigned depth, int unsigned width);
+    return (longint'(depth) * longint'(width) >= MacroMinBits) && (depth >= MacroMinDepth);
+  endfunction
+
+  function automatic bit ram_shape_qualifies(ram_shape_e shape, int unsigned depth,
+                                             int unsigned width);
+    return tiling_smaller_than_flops(depth, width, ram_depth(shape), ram_width(shape),
+                                     ram_halo_area(shape));
+  endfunction
+
+  function automatic bit regfile_shape_qualifies(regfile_shape_e shape, int unsigned depth,
+                                                 int unsigned width);
+    return tiling_smaller_than_flops(depth, width, regfile_depth(shape), regfile_width(shape),
+                                     regfile_halo_area(shape));
+  endfunction
+
+  function automatic bit use_ram_macros(int unsigned depth, int unsigned width);
+    bit found = 1'b0;
+    for (int shape_index = 0; shape_index < int'(RamShapeCount); shape_index++) begin
+      if (ram_shape_qualifies(ram_shape_e'(shape_index), depth, width)) begin
+        found = 1'b1;
+      end
+    end
+    return found && array_size_allows_macros(depth, width);
+  endfunction
+
+  function automatic bit use_regfile_macros(int unsigned depth, int unsigned width);
+    bit found = 1'b0;
+    for (int shape_index = 0; shape_index < int'(RegfileShapeCount); shape_index++) begin
+      if (regfile_shape_qualifies(regfile_shape_e'(shape_index), depth, width)) begin
+        found = 1'b1;
+      end
+    end
+    return found && array_size_allows_macros(depth, width);
+  endfunction
+
   function automatic ram_shape_e best_ram_shape(int unsigned depth, int unsigned width);
     ram_shape_e best = Ram2048x39;
     longint unsigned best_cost = '1;
@@ -108,7 +162,7 @@ package kn_asap7_ram_pkg;
       )) * (ram_halo_area(
           shape
       ) + MacroAllowance);
-      if (cost < best_cost) begin
+      if (ram_shape_qualifies(shape, depth, width) && cost < best_cost) begin
         best = shape;
         best_cost = cost;
       end
@@ -126,7 +180,7 @@ package kn_asap7_ram_pkg;
       )) * (regfile_halo_area(
           shape
       ) + MacroAllowance);
-      if (cost < best_cost) begin
+      if (regfile_shape_qualifies(shape, depth, width) && cost < best_cost) begin
         best = shape;
         best_cost = cost;
       end

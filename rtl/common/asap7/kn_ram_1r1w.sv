@@ -1,7 +1,7 @@
 // Two-port RAM with one write and one read port for the ASAP7 build.
 //
-// Arrays of up to 4,096 bits are flops, larger ones are tiled from the
-// fakeregfile macro shape chosen in kn_asap7_ram_pkg, in depth and in width,
+// Arrays that kn_asap7_ram_pkg does not map to macros are flops, the others
+// are tiled from the fakeregfile macro shape it chooses, in depth and in width,
 // with the last row and column padded and the write mask tied high. A register
 // of the row read last selects the read data. As in the behavioral model, a
 // read of the row written in the same cycle returns the old contents.
@@ -26,13 +26,17 @@ module kn_ram_1r1w #(
   assign write_en = we_i && !pwr_down_i;
   assign read_en  = re_i && !pwr_down_i;
 
-  if (DEPTH * WIDTH < kn_asap7_ram_pkg::FlopLimitBits) begin : g_flops
-    logic [WIDTH-1:0] array_q [DEPTH];
+  if (!kn_asap7_ram_pkg::use_regfile_macros(DEPTH, WIDTH)) begin : g_flops
+    logic [DEPTH-1:0][WIDTH-1:0] array_q;
     logic [WIDTH-1:0] rdata_q;
 
-    always_ff @(posedge clk_i) begin
-      if (write_en) begin
-        array_q[waddr_i] <= wdata_i;
+    // One register per row, so that synthesis maps flops and never sees a
+    // memory, which the flow refuses past 4,096 bits
+    for (genvar row = 0; row < DEPTH; row++) begin : g_row
+      always_ff @(posedge clk_i) begin
+        if (write_en && (waddr_i == AddrW'(row))) begin
+          array_q[row] <= wdata_i;
+        end
       end
     end
 

@@ -1,7 +1,7 @@
 // Single-port RAM for the ASAP7 build.
 //
-// Arrays of up to 4,096 bits are flops, larger ones are tiled from the
-// fakeram macro shape chosen in kn_asap7_ram_pkg, in depth and in width, with
+// Arrays that kn_asap7_ram_pkg does not map to macros are flops, the others
+// are tiled from the fakeram macro shape it chooses, in depth and in width, with
 // the last row and column padded. Only the row of macros addressed is enabled,
 // and a register of the row read last selects the read data. Timing at the
 // ports matches the behavioral model.
@@ -23,13 +23,17 @@ module kn_ram_1rw #(
 
   assign access_en = en_i && !pwr_down_i;
 
-  if (DEPTH * WIDTH < kn_asap7_ram_pkg::FlopLimitBits) begin : g_flops
-    logic [WIDTH-1:0] array_q [DEPTH];
+  if (!kn_asap7_ram_pkg::use_ram_macros(DEPTH, WIDTH)) begin : g_flops
+    logic [DEPTH-1:0][WIDTH-1:0] array_q;
     logic [WIDTH-1:0] rdata_q;
 
-    always_ff @(posedge clk_i) begin
-      if (access_en && we_i) begin
-        array_q[addr_i] <= wdata_i;
+    // One register per row, so that synthesis maps flops and never sees a
+    // memory, which the flow refuses past 4,096 bits
+    for (genvar row = 0; row < DEPTH; row++) begin : g_row
+      always_ff @(posedge clk_i) begin
+        if (access_en && we_i && (addr_i == AddrW'(row))) begin
+          array_q[row] <= wdata_i;
+        end
       end
     end
 
