@@ -11,20 +11,13 @@ module kn_credit_chk #(
     input logic [CountW-1:0] count_o
 );
 
-  // Checks start at the first reset, not from the random initial state. The
-  // checker is never synthesized, so it may rely on this initial value.
-  /* verilator lint_off PROCASSINIT */
-  bit   reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic check_off;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
 
   default clocking @(posedge clk_i);
   endclocking
@@ -62,7 +55,7 @@ module kn_credit_chk #(
   else $error("count does not follow take and return");
 
   a_full_after_reset :
-  assert property (reset_seen && $rose(rst_ni) |-> count_o == FullCount)
+  assert property (!check_off && $rose(rst_ni) |-> count_o == FullCount)
   else $error("credits not full after reset");
 
 endmodule

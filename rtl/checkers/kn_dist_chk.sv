@@ -56,17 +56,14 @@ module kn_dist_chk #(
 
   localparam int unsigned NumIds = 1 << IdW;
 
-  /* verilator lint_off PROCASSINIT */
-  bit   reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic check_off;
   logic init_q;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
-
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) init_q <= 1'b0;

@@ -15,18 +15,13 @@ module kn_fill_merge_chk #(
     input logic [           1:0] walks_open_q
 );
 
-  /* verilator lint_off PROCASSINIT */
-  bit   reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic check_off;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
 
   // Queue room: a walk is counted from its start, so its push always finds
   // a free slot even when the start took the slot of a retiring head

@@ -34,18 +34,13 @@ module kn_ingress_chk
     input logic [KN_WDB_W-1:0] wdb_free_b_idx_i
 );
 
-  /* verilator lint_off PROCASSINIT */
-  bit   reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic check_off;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
 
   default clocking @(posedge clk_i);
   endclocking

@@ -72,18 +72,13 @@ module kn_mshr_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  /* verilator lint_off PROCASSINIT */
-  bit   reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic check_off;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
 
   logic [KN_MSHR_W-1:0] data_mshr_merge_idx_q;
   logic [NUM_ENTRIES-1:0] filled_q;

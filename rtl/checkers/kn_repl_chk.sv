@@ -35,18 +35,15 @@ module kn_repl_chk
     input logic         [         63:0] stat_data_o
 );
 
-  bit reset_seen = 1'b0;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
   logic check_off;
   kn_tp_entry_t victim;
 
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
+
   assign victim = entry_t3_i[way_t3_o];
 
   // An allocation takes a candidate: in the mask, allocatable, not pending,

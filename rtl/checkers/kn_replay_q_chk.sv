@@ -45,17 +45,13 @@ module kn_replay_q_chk
     input logic          [      3:0][SlotW-1:0] flight_slot_q
 );
 
-  bit reset_seen = 1'b0;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
   logic check_off;
 
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
 
   default clocking @(posedge clk_i);
   endclocking

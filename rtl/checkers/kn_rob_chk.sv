@@ -38,17 +38,13 @@ module kn_rob_chk #(
 
   localparam int unsigned NumIds = 1 << ID_W;
 
-  // Checks start at the first reset, not from the random initial state
-  /* verilator lint_off PROCASSINIT */
-  bit   reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic check_off;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) reset_seen <= 1'b1;
-  end
-
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
 
   // Sequence numbers per ID
   logic [NumIds-1:0][SeqW-1:0] created_q;

@@ -14,20 +14,13 @@ module kn_rr_arb_chk #(
     input logic         accept_i
 );
 
-  // Checks start at the first reset, not from the random initial state. The
-  // checker is never synthesized, so it may rely on this initial value.
-  /* verilator lint_off PROCASSINIT */
-  bit   reset_seen = 1'b0;
-  /* verilator lint_on PROCASSINIT */
   logic check_off;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
-  assign check_off = !rst_ni || !reset_seen;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(check_off)
+  );
 
   default clocking @(posedge clk_i);
   endclocking

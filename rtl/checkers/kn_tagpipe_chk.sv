@@ -59,18 +59,16 @@ module kn_tagpipe_chk
     input logic [KN_EXCL_MONS-1:0][KN_LINE_W-1:0] mon_line
 );
 
-  // Checks start at the first reset, not from the random initial state
-  bit reset_seen = 1'b0;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reset_seen <= 1'b1;
-    end
-  end
-
+  logic reset_check_off;
   logic check_off;
 
-  assign check_off = !rst_ni || !reset_seen || init_q;
+  kn_chk_reset u_reset (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .check_off_o(reset_check_off)
+  );
+
+  assign check_off = reset_check_off || init_q;
 
   // Shadow of the tag contents, written like the RAMs (simulation only)
   kn_tp_entry_t shadow[NUM_SETS][KN_WAYS];

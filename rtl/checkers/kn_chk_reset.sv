@@ -1,0 +1,25 @@
+// Reset-seen gate shared by the bound checkers.
+//
+// Checks start at the first reset, not from the random initial state, so we
+// keep a flag that starts low and is set by reset, and hold the checks off
+// until it is set and while reset is asserted. The flag relies on its initial
+// value, which is fine because no checker is ever synthesized.
+module kn_chk_reset (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic check_off_o
+);
+
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  assign check_off_o = !rst_ni || !reset_seen;
+
+endmodule
