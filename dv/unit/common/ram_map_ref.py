@@ -3,13 +3,16 @@
 Macro sizes are the platform's LEF sizes in um. An array goes into macros when
 it has at least 1,024 bits and 32 rows and a shape tiles it in no more area,
 with a 2 um halo around each macro, than its bits take as 0.2916 um2 flops; of
-those shapes the one with the least halo area plus 500 per macro is taken.
+those shapes the one with the least halo area plus 500 per macro is taken. An
+array of more than 4,096 bits goes into macros in any case, on the cheapest
+shape of all when none qualifies.
 """
 
 import math
 
 MIN_BITS = 1024
 MIN_DEPTH = 32
+MAX_FLOP_BITS = 4096
 ALLOWANCE = 500
 FLOP_AREA_E4 = 2916
 HALO_UM = 2
@@ -35,16 +38,20 @@ FAKEREGFILE = [
 
 def mapping(kind, depth, width):
     """None for flops, else (macro depth, macro width, rows, columns)."""
-    if depth * width < MIN_BITS or depth < MIN_DEPTH:
-        return None
-    best = None
+    qualifying = []
+    every = []
     for macro_depth, macro_width, size_x, size_y in FAKEREGFILE if kind == "1r1w" else FAKERAM:
         rows = math.ceil(depth / macro_depth)
         columns = math.ceil(width / macro_width)
         halo_area = math.floor((size_x + 2 * HALO_UM) * (size_y + 2 * HALO_UM) + 0.5)
-        if rows * columns * halo_area * 10000 > depth * width * FLOP_AREA_E4:
-            continue
         cost = rows * columns * (halo_area + ALLOWANCE)
-        if best is None or cost < best[0]:
-            best = (cost, (macro_depth, macro_width, rows, columns))
-    return best and best[1]
+        tiling = (cost, (macro_depth, macro_width, rows, columns))
+        every.append(tiling)
+        if rows * columns * halo_area * 10000 <= depth * width * FLOP_AREA_E4:
+            qualifying.append(tiling)
+    bits = depth * width
+    if bits > MAX_FLOP_BITS:
+        return min(qualifying or every, key=lambda tiling: tiling[0])[1]
+    if bits < MIN_BITS or depth < MIN_DEPTH or not qualifying:
+        return None
+    return min(qualifying, key=lambda tiling: tiling[0])[1]

@@ -8,11 +8,17 @@
 // with its 2 um placement halo on every side plus a fixed allowance for each
 // macro, because many small macros cost routing and placement effort that
 // their area does not show.
+//
+// An array of more than FlopMaxBits bits goes into macros in any case, on the
+// cheapest shape when none qualifies. In flops it would cost five to six cells
+// and 0.75 um^2 per bit, over 20,000 cells, which is half of what one layout
+// run can take. The shallow response RAMs of kn_dist_rsp are the example.
 package kn_asap7_ram_pkg;
 
   // Mapping rule
   localparam longint unsigned MacroMinBits = 1024;
   localparam int unsigned MacroMinDepth = 32;
+  localparam longint unsigned FlopMaxBits = 4096;
   // Areas in units of 0.0001 um^2
   localparam longint unsigned AreaScale = 10000;
   localparam longint unsigned FlopAreaScaled = 2916;
@@ -132,29 +138,45 @@ package kn_asap7_ram_pkg;
                                      regfile_halo_area(shape));
   endfunction
 
-  function automatic bit use_ram_macros(int unsigned depth, int unsigned width);
+  function automatic bit any_ram_shape_qualifies(int unsigned depth, int unsigned width);
     bit found = 1'b0;
     for (int shape_index = 0; shape_index < int'(RamShapeCount); shape_index++) begin
       if (ram_shape_qualifies(ram_shape_e'(shape_index), depth, width)) begin
         found = 1'b1;
       end
     end
-    return found && array_size_allows_macros(depth, width);
+    return found;
   endfunction
 
-  function automatic bit use_regfile_macros(int unsigned depth, int unsigned width);
+  function automatic bit any_regfile_shape_qualifies(int unsigned depth, int unsigned width);
     bit found = 1'b0;
     for (int shape_index = 0; shape_index < int'(RegfileShapeCount); shape_index++) begin
       if (regfile_shape_qualifies(regfile_shape_e'(shape_index), depth, width)) begin
         found = 1'b1;
       end
     end
-    return found && array_size_allows_macros(depth, width);
+    return found;
   endfunction
 
+  function automatic bit array_too_large_for_flops(int unsigned depth, int unsigned width);
+    return longint'(depth) * longint'(width) > FlopMaxBits;
+  endfunction
+
+  function automatic bit use_ram_macros(int unsigned depth, int unsigned width);
+    return (any_ram_shape_qualifies(depth, width) && array_size_allows_macros(depth, width)) ||
+        array_too_large_for_flops(depth, width);
+  endfunction
+
+  function automatic bit use_regfile_macros(int unsigned depth, int unsigned width);
+    return (any_regfile_shape_qualifies(depth, width) && array_size_allows_macros(depth, width)) ||
+        array_too_large_for_flops(depth, width);
+  endfunction
+
+  // Cheapest qualifying shape, or the cheapest of all when none qualifies
   function automatic ram_shape_e best_ram_shape(int unsigned depth, int unsigned width);
     ram_shape_e best = Ram2048x39;
     longint unsigned best_cost = '1;
+    bit qualifying_only = any_ram_shape_qualifies(depth, width);
     for (int shape_index = 0; shape_index < int'(RamShapeCount); shape_index++) begin
       ram_shape_e shape = ram_shape_e'(shape_index);
       longint unsigned cost = 64'(tile_count(
@@ -162,7 +184,7 @@ package kn_asap7_ram_pkg;
       )) * (ram_halo_area(
           shape
       ) + MacroAllowance);
-      if (ram_shape_qualifies(shape, depth, width) && cost < best_cost) begin
+      if ((!qualifying_only || ram_shape_qualifies(shape, depth, width)) && cost < best_cost) begin
         best = shape;
         best_cost = cost;
       end
@@ -171,8 +193,9 @@ package kn_asap7_ram_pkg;
   endfunction
 
   function automatic regfile_shape_e best_regfile_shape(int unsigned depth, int unsigned width);
-    regfile_shape_e  best = Regfile128x64;
+    regfile_shape_e best = Regfile128x64;
     longint unsigned best_cost = '1;
+    bit qualifying_only = any_regfile_shape_qualifies(depth, width);
     for (int shape_index = 0; shape_index < int'(RegfileShapeCount); shape_index++) begin
       regfile_shape_e shape = regfile_shape_e'(shape_index);
       longint unsigned cost = 64'(tile_count(
@@ -180,7 +203,9 @@ package kn_asap7_ram_pkg;
       )) * (regfile_halo_area(
           shape
       ) + MacroAllowance);
-      if (regfile_shape_qualifies(shape, depth, width) && cost < best_cost) begin
+      if ((!qualifying_only || regfile_shape_qualifies(
+              shape, depth, width
+          )) && cost < best_cost) begin
         best = shape;
         best_cost = cost;
       end

@@ -27,8 +27,7 @@ module kn_ram_1rw #(
     logic [DEPTH-1:0][WIDTH-1:0] array_q;
     logic [WIDTH-1:0] rdata_q;
 
-    // One register per row, so that synthesis maps flops and never sees a
-    // memory, which the flow refuses past 4,096 bits
+    // Rows as registers with their own enables
     for (genvar row = 0; row < DEPTH; row++) begin : g_row
       always_ff @(posedge clk_i) begin
         if (access_en && we_i && (addr_i == AddrW'(row))) begin
