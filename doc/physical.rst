@@ -3,8 +3,10 @@ Synthesis and layout
 
 The block is built for ASAP7 with the OpenROAD flow scripts, using the
 platform's fakeram and fakeregfile macros for the RAMs. The RAM wrappers
-``kn_ram_1rw`` and ``kn_ram_1r1w`` keep arrays of fewer than 4,096 bits in flops and
-tile anything larger from the macros (rtl/common_asap7.f). The full-size design
+``kn_ram_1rw`` and ``kn_ram_1r1w`` tile an array from the macros wherever they
+hold it in less area than flops would, or wherever it has more than 4,096
+bits, and keep the other arrays in flops (rtl/common_asap7.f, section "RAM
+mapping" below). The full-size design
 is synthesized and timed as a whole. The layout build (two slices of 256 KiB
 and two request ports) is about 2 x 150,000 cells plus macros, which is more
 than one layout run on our machines can take, so ``make pnr`` places and routes
@@ -73,6 +75,84 @@ layout run after global routing, and such a run always ends in a failure
 because it was not signed off. A unit of more than 40,000 cells after
 synthesis (``PNR_MAX_CELLS``) is refused before floorplan, because a layout
 of about 60,000 cells needs 18 GB, which is all a run can have here.
+
+RAM mapping
+-----------
+
+The ASAP7 wrappers decide for each instance, from its depth and width alone,
+whether the array is built from flops or tiled from macros. ``kn_ram_1r1w``
+tiles fakeregfile macros (one read and one write port) and ``kn_ram_1rw``
+tiles fakeram7 macros (one port). An array goes into macros when all of these
+hold:
+
+* it has at least 1,024 bits,
+* it has at least 32 rows,
+* some macro shape tiles it in no more area than its bits take as bare flops,
+  counting each macro with its 2 um halo on every side and each bit as one
+  DFFHQNx1 (0.2916 um2).
+
+An array of more than 4,096 bits goes into macros in any case, on the
+cheapest shape of all if none qualifies.
+
+The third rule works as a bit-use threshold of each shape. A
+fakeregfile_64x64 (396 um2 with its halo) qualifies from 1,358 used bits, a
+third of its bits, a fakeregfile_128x64 from a fifth and a fakeregfile_32x46
+from half. The comparison leaves out the write enables and the read
+multiplexer that a flop array also needs, so a table that qualifies is clearly
+smaller in macros. Among the shapes that qualify, the wrapper takes the one
+with the least halo area plus 500 um2 per macro, an allowance for the
+placement and routing effort that each macro brings. The tiling pads the last
+row and column of macros, enables only the row of macros addressed and
+selects the read data with a register of the row read last. The
+``kn_asap7_ram_pkg`` package holds the shapes, their halo areas and the rule.
+
+The three tables that moved at the layout size show what a flop table really
+costs. Each had taken about 0.75 um2 and five to six cells per bit in flops, with the
+write enables and the read multiplexer (the area and cells that their units
+lost, below), so the bare-flop comparison is conservative. The clause for large arrays keeps
+shallow wide RAMs in macros. The 8-row read-line RAM of ``kn_dist_rsp`` at the
+layout size (8 x 521 bits) fills nine fakeregfile_64x64 macros to 11%, and
+with the three rules alone it went into flops. ``make synth UNIT=kn_dist_rsp
+SIZE=layout`` then gave 50,451 cells and 7,444 um2 with 1,107 ps of slack,
+against 8,525 cells (18 macros) and 5,354 um2 before, which put the part over
+the 40,000-cell layout limit. Flop arrays therefore never exceed the flow's
+limit of 4,096 bits for memories, and they are written as one register per
+row, so synthesis does not infer a memory at all. Compared with the earlier
+rule (macros from 4,096 bits on), these RAMs changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - depth x width
+     - before
+     - now
+   * - ``kn_repl`` partition table
+     - 64 x 48
+     - flops
+     - one fakeregfile_64x64
+   * - ``kn_mem_stat`` lines, one per memory channel
+     - 64 x 42
+     - flops
+     - one fakeregfile_64x64 each
+   * - ``kn_regulator`` rate and burst configuration
+     - 64 x 24
+     - flops
+     - one fakeregfile_64x64
+   * - ``kn_dist_rsp`` acknowledgement lane, full size
+     - 40 x 72
+     - flops
+     - two fakeregfile_64x64 per slice
+
+Every other RAM keeps its tiling. A macro's clock-to-output is about 220 ps
+against about 50 ps for a flop, so a table that moved into macros reads later
+in its cycle. The timing seen at the wrapper ports does not change. Read data
+arrives one cycle after the read and holds until the next read, and a read of
+the row written in the same cycle returns the old contents, as in the
+behavioral models. The unit test ``test_ram`` (dv/unit/common) runs random
+traffic on both mappings against a model of the rows, and ``test_ram_mapping``
+checks the choice of flops or macros, the shape and the number of macros
+against a reference of the rule written from this section.
 
 Configurations
 --------------
@@ -183,10 +263,13 @@ every rising edge from the first one in reset to the end of the run. A wrapper
 per unit, syn/gls/<unit>.sv, ties the unit's inputs to idle values, names its
 control outputs and runs a short sequence of its own after reset. The target
 fails unless every unit prints ``GLS PASS``. A unit that joins the layout
-build gets a wrapper and an entry in ``GLS_UNITS``. The wrappers of
-``kn_ingress`` and ``kn_dist_rsp`` passed on the netlists of their layout runs
-with the same Icarus command, run by hand, and on the RTL in Verilator; the
-whole ``make gls`` has not been run since they joined.
+build gets a wrapper and an entry in ``GLS_UNITS``. ``make gls
+GLS_UNITS="kn_csr kn_maint kn_ingress"`` passed on netlists with the RAM
+mapping of section "RAM mapping", where the regulator configuration of
+``kn_ingress`` is a macro (4 minutes, peak 0.5 GB). The wrapper of
+``kn_dist_rsp`` passed on the netlist of its layout run with the same Icarus
+command, run by hand, and on the RTL in Verilator, and has not run under
+``make gls``.
 
 .. list-table::
    :header-rows: 1
@@ -241,22 +324,22 @@ macros.
      - 1,480
      - ``make synth UNIT=kn_csr SIZE=layout``
    * - ``kn_maint``
-     - 4,187 (0)
-     - 581
-     - 797
-     - 1,339
+     - 4,219 (0)
+     - 587
+     - 837
+     - 1,375
      - ``make synth UNIT=kn_maint SIZE=layout``
    * - ``kn_ingress``
-     - 39,715 (9)
-     - 7,412
-     - 16
-     - 1,072
+     - 30,957 (10)
+     - 6,499
+     - 244
+     - 1,022
      - ``make synth UNIT=kn_ingress SIZE=layout``
    * - ``kn_tagpipe``
-     - 134,051 (38)
-     - 29,090
-     - 253
-     - 404
+     - 117,042 (39)
+     - 27,018
+     - 329
+     - 473
      - ``make synth UNIT=kn_tagpipe SIZE=layout``
    * - ``kn_mshr``
      - 102,434 (4)
@@ -265,10 +348,10 @@ macros.
      - 1,216
      - ``make synth UNIT=kn_mshr SIZE=layout``
    * - ``kn_mem``
-     - 89,135 (9)
-     - 14,202
-     - 198
-     - 907
+     - 59,732 (11)
+     - 10,594
+     - 265
+     - 1,028
      - ``make synth UNIT=kn_mem SIZE=layout``
    * - ``kn_data``
      - 225,345 (192)
@@ -294,6 +377,14 @@ macros.
      - 755
      - 1,406
      - ``make synth UNIT=kn_dist_rsp SIZE=layout``
+
+The rows of ``kn_tagpipe``, ``kn_mem``, ``kn_ingress``, ``kn_csr`` and
+``kn_maint`` were measured with the RAM mapping of section "RAM mapping", one
+run at a time on a machine loaded about four times over. The runs took 76,
+16, 14, 6 and 4 minutes with peaks of 1.0, 0.65, 0.51, 0.35 and 0.33 GB. The
+other rows predate that rule. ``kn_mshr``, ``kn_data`` and ``kn_dist_port``
+tile the same macros under it, and ``kn_dist_rsp`` at the layout size keeps
+its 18 macros, but none of the four was synthesized again.
 
 .. list-table:: Synthesis at the full size
    :header-rows: 1
@@ -351,11 +442,11 @@ and its run took 7 minutes with a peak of 0.6 GB. The acknowledgement lane of
 
 The record table of ``kn_mshr`` is a packed array, so the unit synthesizes
 with the flow's stock memory limit. Its run took 81 minutes with a peak of
-1.0 GB on a machine loaded about five times over, and the ``kn_mem`` run
-took 16 minutes with a peak of 0.8 GB. ``kn_mem`` grew from 86,389 cells when
-its byte counters moved from one 64 x 42-bit flop table into two RAMs, one
-per channel: each RAM is under the 4,096 bits that the ASAP7 wrapper maps to
-macros, so both are flops, twice the bits of the old table.
+1.0 GB on a machine loaded about five times over. ``kn_mem`` keeps its byte
+counters in two 64 x 42-bit RAMs, one per channel. Under the earlier mapping
+rule both were flops (89,135 cells), and now each is one fakeregfile_64x64,
+which brings the unit to 59,732 cells. That run took 16 minutes with a peak of
+0.65 GB on a machine loaded about four times over.
 
 .. list-table:: Layout at the layout size
    :header-rows: 1
@@ -391,7 +482,9 @@ macros, so both are flops, twice the bits of the old table.
 
 All three runs are of the current RTL (``kn_csr`` split into ``kn_csr_apb``,
 ``kn_csr_regs`` and ``kn_csr_part``) with the port delays referenced to a
-register's clock pin. ``kn_csr`` took 48 minutes and ``kn_maint`` 31 minutes
+register's clock pin. The ``kn_ingress`` layout predates the mapping rule of
+section "RAM mapping", under which its regulator configuration RAM is a
+fakeregfile_64x64 macro, and has not been repeated since. ``kn_csr`` took 48 minutes and ``kn_maint`` 31 minutes
 of flow steps, one after the other on a shared machine, with a peak of 5.4 GB.
 The earlier ``kn_csr`` layout, with the ports timed from the ideal clock
 edge, needed 1,162 hold buffers at clock tree synthesis where this one needed
@@ -431,56 +524,56 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``u_regs.scrub_interval_q`` flop
      - the same decode into SCRUB_CTRL
    * - ``kn_maint``
-     - 797
-     - 17
-     - ``csr_slice_cfg_i[14]`` (way power)
+     - 837
+     - 18
+     - ``csr_slice_cfg_i[1]`` (way power)
      - ``set_q``
      - way power change detection starting the walker
    * - ``kn_maint``
-     - 814
-     - 16
-     - ``csr_slice_cfg_i[14]``
+     - 846
+     - 17
+     - ``csr_slice_cfg_i[1]``
      - ``ways_left_q``
      - the same, into the way list
    * - ``kn_maint``
-     - 864
-     - 15
-     - ``csr_slice_cfg_i[14]``
-     - ``walk_op_q``
-     - the same, into the walk operation
-   * - ``kn_ingress``
+     - 855
      - 16
-     - 19
+     - ``csr_slice_cfg_i[1]``
+     - ``maint_tagpipe_cmd_o``
+     - the same, into the walk command to the tag pipeline
+   * - ``kn_ingress``
+     - 244
+     - 16
      - ``data_ingress_bubble_req_i``
      - ``ingress_tagpipe_op_o``
      - fill bubble request through the pick priority and the operation multiplexer, combinational to the tag pipeline
    * - ``kn_ingress``
-     - 317
-     - 14
+     - 450
+     - 11
      - ``data_ingress_bubble_req_i``
      - ``ingress_maint_ready_o``
      - the same priority into the maintenance ready
    * - ``kn_ingress``
-     - 300
-     - 15
+     - 451
+     - 11
      - ``data_ingress_bubble_req_i``
      - ``ingress_data_fix_ready_o``
      - the same priority into the ECC-correction ready
    * - ``kn_tagpipe``
-     - 253
-     - 31
+     - 329
+     - 29
      - ``maint_tagpipe_cmd_i[42]``
      - ``entry_t4_q``
      - range scope of a maintenance walk (line minus base, compared with the length) through the T3 decision into the T4 tag entries
    * - ``kn_tagpipe``
-     - 269
+     - 375
      - 30
      - ``maint_tagpipe_cmd_i[42]``
      - ``dec_t4_q``
      - the same path into the T4 decision register
    * - ``kn_tagpipe``
-     - 404
-     - 41
+     - 473
+     - 35
      - ``u_atomic.apply_q``
      - ``u_atomic.rank_q``
      - deferred monitor update through the monitor pick and the rank update (worst flop-to-flop path)
@@ -503,23 +596,23 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``mshr_tagpipe_sec_full_t2_o``
      - the same CAM into the full flag of the secondary list
    * - ``kn_mem``
-     - 198
-     - 15
-     - ``tagpipe_mem_line_t2_i[13]``
-     - ``mem_tagpipe_wb_fwd_idx_t2_o[0]``
-     - write-tracking compare for read-after-evict forwarding into the youngest-entry index
-   * - ``kn_mem``
-     - 210
-     - 14
-     - ``tagpipe_mem_line_t2_i[13]``
+     - 265
+     - 12
+     - ``tagpipe_mem_line_t2_i[29]``
      - ``mem_tagpipe_wb_fwd_t2_o``
-     - the same compare into the forward flag
+     - write-back line compare for read-after-evict forwarding into the forward flag
    * - ``kn_mem``
-     - 220
+     - 268
      - 13
-     - ``tagpipe_mem_line_t2_i[13]``
-     - ``mem_tagpipe_trk_hit_t2_o``
-     - the same compare into the tracked-line hit
+     - ``tagpipe_mem_line_t2_i[41]``
+     - ``mem_tagpipe_wb_fwd_idx_t2_o[3]``
+     - the same compare into the youngest-entry index
+   * - ``kn_mem``
+     - 288
+     - 12
+     - ``tagpipe_mem_line_t2_i[29]``
+     - ``mem_tagpipe_wb_hit_t2_o``
+     - the same compare into the write-back hit
    * - ``kn_dist_port``
      - 266
      - 29
@@ -579,8 +672,10 @@ layout is still refused for its size.
 ``kn_tagpipe`` used to miss by 68 ps on the victim path from the way power-down
 input. The ways a victim may come from are now registered in T2, and with the
 count RAM, the injection and power-up changes and the fixes of the third review
-the unit meets the clock with 253 ps to spare. That run took 60 minutes with a
-peak of 1.1 GB on a loaded machine.
+the unit met the clock with 253 ps to spare. With the partition table of
+``kn_repl`` in a macro it meets it with 329 ps, and no path through that macro
+is among the worst. That run took 76 minutes with a peak of 1.0 GB on a
+machine loaded about four times over.
 
 Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
 ``kn_dist_rsp`` are under the 40,000-cell layout limit, and ``kn_ingress`` and
@@ -602,17 +697,17 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 225,345
      - four banks of 26,484 cells each (the read multiplexer over the 16 way RAMs, the 8-entry queue with its row searches and the 576-bit command register), the fill merge (32,383, with its 2,408 line slot flops), the line response FIFO (29,402 for 8 x 521 bits and the output register), the bank port with its three row encoders (16,997), the read stage with the decoder (11,223) and the ALU of the modify stage (6,062)
    * - ``kn_tagpipe``
-     - 134,051
-     - 18,385 flops. The breakdown that follows was measured on an earlier state of 161,684 cells, before the hit and miss counts moved to a RAM, with 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero but kept, because the forwarding loop hides that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, then a 64-entry ``kn_ram_1r1w`` below the macro size and now plain flops, because every entry is compared in T2)
+     - 117,042
+     - 15,265 flops, 3,120 fewer since the partition table moved into a macro. The breakdown that follows was measured on an earlier state of 161,684 cells, before the hit and miss counts moved to a RAM, with 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero but kept, because the forwarding loop hides that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, then a 64-entry ``kn_ram_1r1w`` below the macro size and now plain flops, because every entry is compared in T2)
    * - ``kn_mshr``
      - 101,894
      - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits) with 18,134 buffers on the record bits, the 64 records (most of the 4,784 flops), and the multiplexers that read a record by index for the merge, the memory request, the invalidation, the retirement and the error record
    * - ``kn_mem``
-     - 89,135
-     - the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the per-partition byte counters (two 64 x 42-bit RAMs, 5,376 flops, because the ASAP7 wrapper keeps arrays under 4,096 bits in flops) and the W FIFO (1,761 flops)
+     - 59,732
+     - the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry and the W FIFO (1,761 flops), of 7,746 flops in all. The per-partition byte counters are two fakeregfile_64x64 macros.
    * - ``kn_ingress``
-     - 39,715
-     - the per-port two-line data FIFOs (2,304 flops), the regulator's rate and burst RAM (1,536 bits, below the macro size, so flops) and the 64 bucket balances (1,024 flops). The buckets share one refill adder and one decrement.
+     - 30,957
+     - the per-port two-line data FIFOs (2,304 flops) and the 64 bucket balances (1,024 flops), of 4,811 flops in all. The buckets share one refill adder and one decrement. The regulator's rate and burst RAM is one fakeregfile_64x64.
 
 Not run yet
 ~~~~~~~~~~~
