@@ -383,8 +383,9 @@ The rows of ``kn_tagpipe``, ``kn_mem``, ``kn_ingress``, ``kn_csr`` and
 run at a time on a machine loaded about four times over. The runs took 76,
 16, 14, 6 and 4 minutes with peaks of 1.0, 0.65, 0.51, 0.35 and 0.33 GB. The
 other rows predate that rule. ``kn_mshr``, ``kn_data`` and ``kn_dist_port``
-tile the same macros under it, and ``kn_dist_rsp`` at the layout size keeps
-its 18 macros, but none of the four was synthesized again.
+tile the same macros under it but were not synthesized again. ``kn_dist_rsp``
+keeps its 18 macros, and a run under the rule gave the same figures as its row
+(2 minutes, peak 0.36 GB).
 
 .. list-table:: Synthesis at the full size
    :header-rows: 1
