@@ -5,7 +5,8 @@ The block is built for ASAP7 with the OpenROAD flow scripts, using the
 platform's fakeram and fakeregfile macros for the RAMs. The RAM wrappers
 ``kn_ram_1rw`` and ``kn_ram_1r1w`` keep arrays of fewer than 4,096 bits in flops and
 tile anything larger from the macros (rtl/common_asap7.f). The full-size design
-is synthesized and timed as a whole. The layout build (two slices of 256 KiB
+is synthesized as a whole with its hierarchy kept and timed module by module
+(see "Timing kn_top"). The layout build (two slices of 256 KiB
 and two request ports) is about 2 x 150,000 cells plus macros, which is more
 than one layout run on our machines can take, so ``make pnr`` places and routes
 it unit by unit, every unit from the same configuration and SDC. A unit that
@@ -59,12 +60,12 @@ After synthesis a run times the netlist at the slow corner with OpenSTA in
 OpenROAD (syn/timing.tcl) and writes ``kn_synth_timing.rpt`` beside the flow's reports:
 cells, area, worst slack, and the worst path of each of the three worst
 signals (bits of one bus count as one signal), then the worst flop-to-flop
-path. For ``kn_top`` it adds a line per unit with the cells, macros and area of
-the unit's first instance and the worst slack of any path ending in any of its
-instances, taken from the 20,000 worst endpoints, and for ``kn_data`` a line of
-the same kind per module (one bank, the issue, the bank port, the read stage,
-the fill merge, the line response FIFO and the ALU). The netlist is timed flat
-in both cases, so paths between modules are timed whole. Reset pins are not timed at
+path. For ``kn_data`` it adds a line per module (one bank, the issue, the
+bank port, the read stage, the fill merge, the line response FIFO and the
+ALU) with the cells, macros and area of the module's first instance and the
+worst slack of any path ending in any of its instances, taken from the 20,000
+worst endpoints. The netlist is timed flat, so paths between modules are timed
+whole. ``kn_top`` is timed differently, as the next section describes. Reset pins are not timed at
 this point because the reset net is not yet buffered. After a layout run the same script checks sign-off on the routed
 design with extracted parasitics and fails the target unless every signal net
 is routed, the router reports no DRC violation, and setup, hold, recovery and
@@ -73,6 +74,110 @@ layout run after global routing, and such a run always ends in a failure
 because it was not signed off. A unit of more than 40,000 cells after
 synthesis (``PNR_MAX_CELLS``) is refused before floorplan, because a layout
 of about 60,000 cells needs 18 GB, which is all a run can have here.
+
+Timing kn_top
+-------------
+
+OpenROAD links a netlist into one flat database, and the link of the
+full-size ``kn_top`` netlist (14.8 million cells) was killed at 18 GB. A
+``kn_top`` synthesis therefore stops after Yosys, before the flow's synth
+target writes the netlist into an OpenROAD database, and its timing step uses
+OpenSTA on its own without ever linking the whole chip (syn/hier_timing.py,
+which runs syn/hier_timing.tcl once per step). It reads the hierarchical netlist that
+Yosys writes, where instances with the same parameters share one module named
+after its first instance (``kn_data$kn_top.g_slice[0].u_slice.u_data``), and
+works in three steps.
+
+#. Every unit module is linked on its own and timed with syn/constraint.sdc,
+   as in ``make synth UNIT=<unit>``: ``kn_ingress``, ``kn_tagpipe``,
+   ``kn_mshr``, ``kn_mem``, ``kn_data``, ``kn_maint`` and ``kn_dist``, and
+   ``kn_slice``, ``kn_dist_port``, ``kn_dist_rsp`` and ``kn_csr`` where
+   synthesis kept them as modules. The run of a slice unit also writes a
+   Liberty timing model of the unit with OpenSTA's ``write_timing_model``. The
+   model holds the setup and hold margin from each input to the registers
+   behind it, the clock-to-output delay of each output as a function of its
+   load, and the delay of each combinational path from an input to an output.
+#. ``kn_top`` is linked with slice 0 and ``kn_csr`` in gates, the units of the
+   other slices replaced by their models, and ``kn_dist`` as a black box. This
+   run times every path inside slice 0 in gates, including the paths between
+   its units that no unit build sees.
+#. ``kn_top`` is linked again with ``kn_dist`` and ``kn_csr`` in gates and the
+   units of all slices replaced by their models. This run times ``kn_dist``
+   and the paths between it, the slices and ``kn_csr``.
+
+Every path of the design is timed in at least one of these runs, either in
+gates or through a model at one or both ends. A path inside one unit is timed
+in gates in the unit's own run, with its port budget where it reaches a port.
+The largest run is the second one, which holds one slice in gates.
+
+Synthesis maps every kept module on its own, so the nets between modules are
+not buffered. A unit output driven by one small gate can fan out to hundreds
+of inputs in the next unit (before placement nothing limits this), and
+OpenSTA then computes slews and delays of several nanoseconds for that stage.
+Floorplan repair buffers such nets, so their slack after synthesis says little.
+The step therefore marks every reported path at its first pin over the
+libraries' 320 ps slew limit and gives each worst slack twice: over all paths,
+and over the paths with no pin over the limit (``limited``). It also counts
+the pins over the slew limit and the drivers over their maximum capacitance.
+
+``kn_slice``, ``kn_csr`` and ``kn_dist_port`` hold little logic of their own
+besides their units, and synthesis flattens every module under about 1,000
+NAND2 equivalents of its own into its parent, so in the netlists made so far
+they are not modules. Such a unit is reported from the path of its first
+instance. Its cells are those of the modules and named cells under that path,
+and its slack is that of the worst endpoint under it in the ``kn_top`` runs.
+Glue cells that synthesis left in ``kn_top`` without a name are counted in the
+total only.
+
+The step writes ``kn_synth_timing.rpt`` beside the flow's reports, and the
+runs' own reports, logs and models into its ``hier`` folder. A unit run whose
+netlist, SDC, script and settings have not changed since it passed is kept,
+so a failed ``kn_top`` run can be repeated without making the models again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - contents
+   * - ``top``
+     - cells, macros and area of the design (every module counted once per instance) and the worst slack of the two ``kn_top`` runs, over all paths and within the slew limit
+   * - ``unit``
+     - per unit module that synthesis kept, its instance count, the cells, macros and area of one instance and of all of them, and its worst slack when timed alone
+   * - ``instance``
+     - per unit of ``HIER_UNITS`` (syn/flow.mk), by the path of one instance, the cells, macros and area under that path and the worst slack of the endpoints under it in the ``kn_top`` runs
+   * - ``<unit> path``, ``<unit> internal``, ``<unit> overloaded``
+     - the worst path of each of the three worst signals of the unit's own run, its worst flop-to-flop path, and its pins over the slew limit
+   * - ``kn_top slice``, ``kn_top dist``
+     - the same for the two ``kn_top`` runs, the worst slack under each instance path (``region``) and, in the first run, the named paths (below)
+   * - ``run``
+     - wall-clock time and peak memory of each OpenSTA run
+
+The named paths are the paths between units of slice 0 that the unit builds
+cannot time. Each is the worst path through two groups of unit pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - path
+     - through
+   * - ``t5_issue``
+     - T5 issue into the bank command registers
+     - ``u_data`` T5 inputs, then any pin of a data bank
+   * - ``t4_wdb_read``
+     - T4 reservation into the WDB read through the merge pop
+     - ``u_data`` reservation inputs, then its WDB read outputs
+   * - ``retire_free_count``
+     - fill-queue retirement into the MSHR free count that T3 reads
+     - ``u_mshr`` merge-done input, then its T3 free count output
+
+The target fails if an OpenSTA run exits with an error, a report lacks one of
+its sections, a named path finds no pin or no constrained path, a unit's
+cell count in OpenSTA differs from the netlist's, or the netlist holds no
+slice or no single ``kn_dist``. The models are taken with an ideal transition
+at each input and carry one setup margin per input, so a path through a model
+is timed a few picoseconds optimistically at the model's input. Before clock
+tree synthesis the clock is ideal, so the model needs no clock latency.
 
 Configurations
 --------------

@@ -46,14 +46,32 @@ UNIT_LISTS := rtl/dist.f rtl/tagpipe.f rtl/ingress_data.f rtl/mshr_mem.f rtl/mai
 unit_lists = $(or $($(1)_LISTS),$(firstword $(foreach list,$(UNIT_LISTS),$(if $(shell \
   grep -l -E '^module $(1)\b' $(call syn_list_files,$(list)) 2>/dev/null),$(list)))))
 
-# Units reported inside the kn_top synthesis, as name and the instance whose
-# cells are counted
-kn_slice_path := g_slice[0].u_slice/
-kn_top_UNIT_PREFIXES := kn_slice $(kn_slice_path) \
-  kn_ingress $(kn_slice_path)u_ingress/ kn_tagpipe $(kn_slice_path)u_tagpipe/ \
-  kn_mshr $(kn_slice_path)u_mshr/ kn_mem $(kn_slice_path)u_mem/ \
-  kn_data $(kn_slice_path)u_data/ kn_maint $(kn_slice_path)u_maint/ \
-  kn_dist u_dist/ kn_dist_port u_dist/g_port[0].u_port/ kn_csr u_csr/
+# kn_top stops after Yosys, before the flow's synth target writes its netlist
+# into an OpenROAD database, and is timed by syn/hier_timing.py. OpenROAD links
+# a netlist flat, and the full-size kn_top does not fit in memory that way. Every unit
+# module is timed on its own with the unit SDC, then kn_top is timed with the
+# slices' units replaced by the timing models of their own runs (see
+# Synthesis and layout, "Timing kn_top"). Units are given as name and the path
+# of an instance, whose worst endpoint in the kn_top runs is reported whether
+# synthesis kept the unit as a module or not. The first I/O port follows the
+# core ports.
+HIER_SLICE := g_slice[0].u_slice
+HIER_IO_PORT = $(if $(filter layout,$(SYN_RUN_SIZE)),1,8)
+HIER_UNITS = kn_slice $(HIER_SLICE) \
+  kn_ingress $(HIER_SLICE).u_ingress kn_tagpipe $(HIER_SLICE).u_tagpipe \
+  kn_mshr $(HIER_SLICE).u_mshr kn_mem $(HIER_SLICE).u_mem \
+  kn_data $(HIER_SLICE).u_data kn_maint $(HIER_SLICE).u_maint \
+  kn_dist u_dist kn_dist_port u_dist.g_port[0].u_port \
+  kn_dist_port_io u_dist.g_port[$(HIER_IO_PORT)].u_port \
+  kn_dist_rsp u_dist.u_rdata_rsp kn_dist_rsp_ack u_dist.u_ack_rsp kn_csr u_csr
+# Paths between the units of slice 0, each through one or more groups of unit
+# pins: the T5 issue into the bank command registers, the T4 reservation into
+# the WDB read through the merge pop, and the fill-queue retirement into the
+# MSHR free count that T3 reads
+HIER_PATHS := t5_issue u_data/tagpipe_data_*_t5_i*,u_data/g_bank*/* \
+  t4_wdb_read u_data/tagpipe_data_*_reserve_t4_i,u_data/data_ingress_wdb_rd*_o* \
+  retire_free_count u_mshr/data_mshr_merge_done_i,u_mshr/mshr_tagpipe_free_count_t3_o*
+HIER_STA_THREADS ?= 2
 
 # Modules reported inside the kn_data synthesis
 kn_data_UNIT_PREFIXES := kn_data_bank g_bank[0].u_bank/ kn_data_issue u_issue/ \
@@ -103,11 +121,24 @@ syn-run:
 	@for list in rtl/common_asap7.f $(call unit_lists,$(SYN_RUN_UNIT)); do \
 	  [ -f $$list ] || { echo "$(SYN_RUN_UNIT): missing file list $$list"; exit 1; }; done
 	mkdir -p $(SYN_BUILD)/$(SYN_RUN_UNIT)
+ifeq ($(SYN_RUN_UNIT),kn_top)
+	$(syn_run) results/asap7/kn_top/$(SYN_RUN_SIZE)/1_2_yosys.v
+	@command -v sta > /dev/null || { echo "sta (OpenSTA) is not on PATH"; exit 1; }
+	rm -f $(SYN_RUN_REPORTS)/kn_synth_timing.rpt
+	libs="$$($(syn_run) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	[ -n "$$libs" ] || { echo "no slow-corner Liberty files"; exit 1; }; \
+	$(PYTHON) $(CURDIR)/syn/hier_timing.py --threads $(HIER_STA_THREADS) \
+	  --netlist $(call syn_results,kn_top,$(SYN_RUN_SIZE))/1_2_yosys.v \
+	  --out $(SYN_RUN_REPORTS)/hier --report $(SYN_RUN_REPORTS)/kn_synth_timing.rpt \
+	  --sdc $(CURDIR)/syn/constraint.sdc --libs "$$libs" \
+	  --units '$(HIER_UNITS)' --paths '$(HIER_PATHS)'
+else
 	$(syn_run) synth
 	$(syn_run) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=kn_synth_timing \
 	  KN_REPORT=$(SYN_RUN_REPORTS)/kn_synth_timing.rpt \
 	  KN_UNIT_PREFIXES="$($(SYN_RUN_UNIT)_UNIT_PREFIXES)"
 	grep -E '^(cells|area|wns|path|internal|unit)' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt
+endif
 ifneq ($(SYN_RUN_LAYOUT),)
 	@cells=$$(awk '/^cells/ { print $$2 }' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt); \
 	[ "$$cells" -le $(PNR_MAX_CELLS) ] || { \
