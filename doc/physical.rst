@@ -147,8 +147,8 @@ so a failed ``kn_top`` run can be repeated without making the models again.
      - per unit of ``HIER_UNITS`` (syn/flow.mk), by the path of one instance, the cells, macros and area under that path and the worst slack of the endpoints under it in the ``kn_top`` runs
    * - ``<unit> path``, ``<unit> internal``, ``<unit> overloaded``
      - the worst path of each of the three worst signals of the unit's own run, its worst flop-to-flop path, and its pins over the slew limit
-   * - ``kn_top slice``, ``kn_top dist``
-     - the same for the two ``kn_top`` runs, the worst slack under each instance path (``region``) and, in the first run, the named paths (below)
+   * - ``kn_top slice0``, ``kn_top dist``
+     - the same for the two ``kn_top`` runs, split into paths with both ends in slice 0 (``inside``) and the others (``outside``), the worst slack under each instance path (``region``) and, in the first run, the named paths (below)
    * - ``run``
      - wall-clock time and peak memory of each OpenSTA run
 
@@ -676,6 +676,92 @@ multiplexers, SECDED correction and the response or acknowledgement build)
 meets the clock in the same cycle with 625 ps to spare, so it needs no stage of
 its own and the unloaded read hit stays at 13 cycles.
 
+Timing of kn_top
+~~~~~~~~~~~~~~~~
+
+The step of "Timing kn_top" has so far run on one full-size netlist, that of
+the earlier RTL described under "Not run yet" (before the fault fixes, the
+data path timing change and the ``kn_dist`` response RAMs). For that run the
+body of its ``kn_dist`` module was removed, because that ``kn_dist`` (2.5
+million cells with response buffers in every port) has since been replaced.
+The run therefore times the slices, ``kn_csr`` and the paths between them,
+and not ``kn_dist``. Its figures show the method and the kind of path it
+finds. They are not those of the current RTL.
+
+.. list-table:: kn_top timing at the full size, earlier RTL without kn_dist
+   :header-rows: 1
+
+   * - unit
+     - cells (macros), one instance
+     - instances
+     - worst slack alone, all / limited (ps)
+     - worst slack in ``kn_top``, all / limited (ps)
+   * - ``kn_data``
+     - 301,548 (384)
+     - 16
+     - -170.0 / -170.0
+     - -123.2 / -123.2
+   * - ``kn_tagpipe``
+     - 156,630 (276)
+     - 16
+     - -125.2 / -125.2
+     - -10,412.3 / -125.2
+   * - ``kn_ingress``
+     - 110,946 (9)
+     - 16
+     - -89.0 / 3.2
+     - 544.0 / 544.0
+   * - ``kn_mshr``
+     - 100,038 (4)
+     - 16
+     - 172.5 / 172.5
+     - 836.2 / 836.2
+   * - ``kn_mem``
+     - 88,604 (9)
+     - 16
+     - 221.0 / 221.0
+     - 664.8 / 954.0
+   * - ``kn_maint``
+     - 4,366 (0)
+     - 16
+     - 865.4 / 865.4
+     - 565.5 / 565.5
+   * - ``kn_slice`` (flattened)
+     - 762,135 (682)
+     - 16
+     - not a module
+     - -10,412.3 / -125.2
+   * - ``kn_csr`` (flattened)
+     - 10,797 (2)
+     - 1
+     - not a module
+     - 528.9 / 766.4
+
+The cell counts of the netlist agree with Yosys's statistics (14,752,274
+cells and 20,087,591 um2 for the whole design with ``kn_dist``). The worst
+path of slice 0 misses the clock by 10.4 ns. It runs from the replay queue
+state in ``kn_tagpipe`` through the pick of ``kn_ingress`` back into T1 of
+``kn_tagpipe`` and arrives at 1.41 ns at the last gate of ``kn_ingress``, an
+AO21x1 that drives bit 54 of ``ingress_tagpipe_op`` into 275 inputs (1,362 fF)
+of ``kn_tagpipe``. That one stage takes 8.7 ns. The slice run counts 14,132
+pins over the slew limit and 2,591 drivers over their maximum capacitance,
+most of them on such nets between units. Within the slew limit the worst path
+of the design is the ``kn_tagpipe`` path of that RTL from ``dec_t4_q`` to
+``dec_t4_q`` (-125.2 ps, depth 51). Through the models, the worst path
+between units is the secondary valid from ``kn_mshr`` into ``kn_data``
+(-117.3 ps). The named paths of that RTL have slack: ``t5_issue`` 386.8 ps
+(depth 41, from ``u_commit.data_op_t5_o`` to bank 0 ``cmd_wdata_q``) and
+``t4_wdb_read`` 1,516.8 ps (depth 15, into the WDB macro read address, over
+the slew limit inside ``kn_data``). That RTL has no T3 free count output, so
+``retire_free_count`` was left out of that run.
+
+The runs took, on a machine with a load of about 30: ``kn_data`` 1,078 s with
+a peak of 1.5 GB (most of it in ``write_timing_model``), ``kn_ingress`` 301 s,
+``kn_mshr`` 218 s, ``kn_tagpipe`` 204 s, ``kn_mem`` 82 s and ``kn_maint``
+23 s (0.5 to 0.9 GB each), the ``kn_top`` run with slice 0 in gates 671 s
+with a peak of 3.6 GB, and the run with the slices as models 399 s with
+0.7 GB. The runs are made one after the other.
+
 Open issues
 ~~~~~~~~~~~
 
@@ -729,9 +815,9 @@ on the RTL before the fault fixes, the data path timing change and the
 1.7 GB, most of it in ABC: 14.8 million cells, 11,014 of them macros (6,144
 fakeram7_256x256, 4,506 fakeregfile_128x64 and 364 fakeregfile_64x64), and
 20.1 mm2 of cells and macros, of which 18.2 mm2 are macros. OpenROAD then
-links the 117 MB netlist into one flat database, and that step was killed at
-18 GB, so the full-size timing and the paths that cross units are still
-missing. Apart from ``kn_csr``, ``kn_maint``, ``kn_dist_port`` and the
+linked the 117 MB netlist into one flat database, and that step was killed at
+18 GB. The timing step of "Timing kn_top" replaces that link, and its first
+run on this netlist is described under "Timing of kn_top". Apart from ``kn_csr``, ``kn_maint``, ``kn_dist_port`` and the
 read-line ``kn_dist_rsp`` the units were not synthesized at the full size on
 their own.
 

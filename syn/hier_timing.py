@@ -251,7 +251,7 @@ def main():
     regions = []
     for unit, path in units:
         regions += [unit, path.replace('/', '.')]
-    top_runs = [('slice', {name: model_names[cell_type] for name, (index, cell_type)
+    top_runs = [('slice0', {name: model_names[cell_type] for name, (index, cell_type)
                            in slice_units.items() if index != '0'}
                  | {dist[0]: 'kn_dist_black_box'}, flat_prefix),
                 ('dist', {name: model_names[cell_type] for name, (index, cell_type)
@@ -278,7 +278,7 @@ def main():
                'KN_REGIONS': ' '.join(regions),
                'KN_REPORT': os.path.join(args.out, f'{args.top}_{run}.rpt')}
         needed = ['cells', 'wns', 'path', 'region']
-        needed += ['slice', 'named'] if prefix else []
+        needed += ['inside', 'named'] if prefix else []
         if failed:
             top_lines[run] = []
             failed.append(f'{args.top} {run}: not run, because an earlier run failed')
@@ -328,7 +328,7 @@ def main():
                 report.append(f'{runs[module]} {line}')
     for run, lines in top_lines.items():
         for line in lines:
-            if line.startswith(('wns ', 'limited ', 'overloaded ', 'path ', 'slice ', 'outside ',
+            if line.startswith(('wns ', 'limited ', 'overloaded ', 'path ', 'inside ', 'outside ',
                                 'named ', 'region ')):
                 report.append(f'{args.top} {run} {line}')
     report += lines_out

@@ -150,7 +150,9 @@ if {[llength $path_ends] == 0} {
 }
 puts $report [format "wns %.1f ps" [get_property [lindex $path_ends 0] slack]]
 worst_signals path $path_ends
-within_limit "limited wns" $path_ends
+if {$step eq "unit"} {
+  within_limit "limited wns" $path_ends
+}
 puts $report [format "overloaded %d pins over the slew limit, %d drivers over their maximum capacitance" \
   [sta::max_slew_violation_count] [sta::max_capacitance_violation_count]]
 
@@ -180,6 +182,7 @@ if {$step eq "unit"} {
   set worst_ends [find_timing_paths -path_delay max -sort_by_slack \
     -group_path_count 20000 -endpoint_path_count 1]
   set bound [get_property [lindex $worst_ends end] slack]
+  within_limit "limited wns" $worst_ends
   set regions {}
   foreach {name prefix} $::env(KN_REGIONS) {
     lappend regions $name "$prefix."
@@ -209,9 +212,9 @@ if {$step eq "unit"} {
     if {[llength $slice_ends] == 0} {
       fail "no path inside $flat among the worst 20,000 endpoints"
     }
-    puts $report [format "slice wns %.1f ps" [get_property [lindex $slice_ends 0] slack]]
-    worst_signals "slice path" $slice_ends
-    within_limit "slice limited wns" $slice_ends
+    puts $report [format "inside wns %.1f ps" [get_property [lindex $slice_ends 0] slack]]
+    worst_signals "inside path" $slice_ends
+    within_limit "inside limited wns" $slice_ends
   }
   if {[llength $other_ends] > 0} {
     puts $report [format "outside wns %.1f ps" [get_property [lindex $other_ends 0] slack]]
