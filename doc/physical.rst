@@ -97,8 +97,10 @@ works in three steps.
    model holds the setup and hold margin from each input to the registers
    behind it, the clock-to-output delay of each output as a function of its
    load, and the delay of each combinational path from an input to an output.
-#. ``kn_top`` is linked with slice 0 and ``kn_csr`` in gates, the units of the
-   other slices replaced by their models, and ``kn_dist`` as a black box. This
+#. ``kn_top`` is linked with slice 0 and ``kn_csr`` in gates and the units of
+   the other slices replaced by their models. ``kn_dist`` is a black box where
+   synthesis kept it as one module, and in gates otherwise, because the glue
+   that synthesis flattens into ``kn_top`` has no name to select it by. This
    run times every path inside slice 0 in gates, including the paths between
    its units that no unit build sees.
 #. ``kn_top`` is linked again with ``kn_dist`` and ``kn_csr`` in gates and the
@@ -120,10 +122,10 @@ libraries' 320 ps slew limit and gives each worst slack twice: over all paths,
 and over the paths with no pin over the limit (``limited``). It also counts
 the pins over the slew limit and the drivers over their maximum capacitance.
 
-``kn_slice``, ``kn_csr`` and ``kn_dist_port`` hold little logic of their own
-besides their units, and synthesis flattens every module under about 1,000
-NAND2 equivalents of its own into its parent, so in the netlists made so far
-they are not modules. Such a unit is reported from the path of its first
+``kn_slice``, ``kn_csr``, ``kn_dist_port`` and, on the current RTL,
+``kn_dist`` hold little logic of their own besides their parts, and synthesis
+flattens every module under about 1,000 NAND2 equivalents of its own into its
+parent, so in the netlists made so far they are not modules. Such a unit is reported from the path of its first
 instance. Its cells are those of the modules and named cells under that path,
 and its slack is that of the worst endpoint under it in the ``kn_top`` runs.
 Glue cells that synthesis left in ``kn_top`` without a name are counted in the
@@ -174,7 +176,7 @@ cannot time. Each is the worst path through two groups of unit pins.
 The target fails if an OpenSTA run exits with an error, a report lacks one of
 its sections, a named path finds no pin or no constrained path, a unit's
 cell count in OpenSTA differs from the netlist's, or the netlist holds no
-slice or no single ``kn_dist``. The models are taken with an ideal transition
+slice. The models are taken with an ideal transition
 at each input and carry one setup margin per input, so a path through a model
 is timed a few picoseconds optimistically at the model's input. Before clock
 tree synthesis the clock is ideal, so the model needs no clock latency.

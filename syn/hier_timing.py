@@ -185,9 +185,10 @@ def main():
         raise SystemExit(f'error: {args.top} holds no slice instance')
     kept_slice = any(name == 'g_slice[0].u_slice' for _, name in modules[args.top])
     flat_prefix = 'g_slice[0].u_slice' + ('/' if kept_slice else '.')
-    dist = [name for cell_type, name in modules[args.top] if unit_of(cell_type) == 'kn_dist']
-    if len(dist) != 1:
-        raise SystemExit(f'error: {args.top} holds {len(dist)} kn_dist instances')
+    # kn_dist is a black box in the slice 0 run only where it is one module,
+    # because the glue that synthesis flattens into kn_top has no name to go by
+    dist = {name: 'kn_dist_black_box' for cell_type, name in modules[args.top]
+            if unit_of(cell_type) == 'kn_dist'}
     abstract = {name: cell_type for name, (index, cell_type) in slice_units.items()}
 
     # One run per unit module, with a model where the top needs one
@@ -253,7 +254,7 @@ def main():
         regions += [unit, path.replace('/', '.')]
     top_runs = [('slice0', {name: model_names[cell_type] for name, (index, cell_type)
                            in slice_units.items() if index != '0'}
-                 | {dist[0]: 'kn_dist_black_box'}, flat_prefix),
+                 | dist, flat_prefix),
                 ('dist', {name: model_names[cell_type] for name, (index, cell_type)
                           in slice_units.items()}, '')]
     top_lines = {}
