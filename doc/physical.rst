@@ -764,6 +764,36 @@ a peak of 1.5 GB (most of it in ``write_timing_model``), ``kn_ingress`` 301 s,
 with a peak of 3.6 GB, and the run with the slices as models 399 s with
 0.7 GB. The runs are made one after the other.
 
+The step was then started on the layout-size ``kn_top`` netlist of the
+current RTL, in which synthesis kept ``kn_dist_rsp`` as a module and flattened
+``kn_dist`` into ``kn_top``. Only the first unit runs had finished when this
+was written, and the ``kn_top`` runs with the named paths had not started.
+
+.. list-table:: Unit runs on the layout-size kn_top netlist, current RTL
+   :header-rows: 1
+
+   * - unit
+     - cells (macros)
+     - worst slack alone, all / limited (ps)
+     - worst flop-to-flop slack (ps)
+     - run
+   * - ``kn_data``
+     - 225,789 (192)
+     - 235.7 / 235.7
+     - 525.5
+     - 1,107 s, 1.1 GB
+   * - ``kn_tagpipe``
+     - 135,385 (38)
+     - -0.8 / -0.8
+     - -0.8
+     - 197 s, 0.7 GB
+
+``kn_tagpipe`` misses the clock by 0.8 ps here, from ``dec_t4_q[240]`` to
+``entry_t4_q[187]`` (depth 54), where its own synthesis (``make synth
+UNIT=kn_tagpipe SIZE=layout``) met it with 253 ps. In the ``kn_top`` build
+its parts (``kn_tp_decide``, ``kn_tp_correct`` and the others) are mapped as
+separate modules, so the T4 path is not optimized across them.
+
 Open issues
 ~~~~~~~~~~~
 
