@@ -766,8 +766,9 @@ with a peak of 3.6 GB, and the run with the slices as models 399 s with
 
 The step was then started on the layout-size ``kn_top`` netlist of the
 current RTL, in which synthesis kept ``kn_dist_rsp`` as a module and flattened
-``kn_dist`` into ``kn_top``. Only the first unit runs had finished when this
-was written, and the ``kn_top`` runs with the named paths had not started.
+``kn_dist`` into ``kn_top``. Every unit run finished (38 minutes in all,
+most of it the ``kn_data`` model), and the ``kn_top`` runs with the named
+paths had not finished when this was written.
 
 .. list-table:: Unit runs on the layout-size kn_top netlist, current RTL
    :header-rows: 1
@@ -787,6 +788,36 @@ was written, and the ``kn_top`` runs with the named paths had not started.
      - -0.8 / -0.8
      - -0.8
      - 197 s, 0.7 GB
+   * - ``kn_mshr``
+     - 102,261 (4)
+     - 204.0 / 204.0
+     - 1,011.9
+     - 210 s, 0.6 GB
+   * - ``kn_mem``
+     - 89,623 (9)
+     - 233.4 / 233.4
+     - 767.0
+     - 93 s, 0.5 GB
+   * - ``kn_ingress``
+     - 38,867 (9)
+     - 62.1 / 168.7
+     - 978.6
+     - 70 s, 0.4 GB
+   * - ``kn_dist_rsp`` (read lines)
+     - 8,535 (18)
+     - 696.2 / 1,185.4
+     - 1,397.4
+     - 13 s, 0.4 GB
+   * - ``kn_dist_rsp`` (acknowledgements)
+     - 7,185 (0)
+     - 1,100.7 / 1,100.7
+     - 1,691.7
+     - 14 s, 0.4 GB
+   * - ``kn_maint``
+     - 4,231 (0)
+     - 868.7 / 868.7
+     - 1,381.1
+     - 18 s, 0.4 GB
 
 ``kn_tagpipe`` misses the clock by 0.8 ps here, from ``dec_t4_q[240]`` to
 ``entry_t4_q[187]`` (depth 54), where its own synthesis (``make synth
