@@ -766,9 +766,11 @@ with a peak of 3.6 GB, and the run with the slices as models 399 s with
 
 The step was then started on the layout-size ``kn_top`` netlist of the
 current RTL, in which synthesis kept ``kn_dist_rsp`` as a module and flattened
-``kn_dist`` into ``kn_top``. Every unit run finished (38 minutes in all,
-most of it the ``kn_data`` model), and the ``kn_top`` runs with the named
-paths had not finished when this was written.
+``kn_dist`` into ``kn_top``. The whole step took 36 minutes, most of it the
+``kn_data`` model, and at most 3.0 GB in one run (the ``kn_top`` run with
+slice 0 in gates, 189 s). The design is 1,307,657 cells with 544 macros and
+789,685 um2. Its worst slack is -0.8 ps, over all paths and within the slew
+limit, on the ``kn_tagpipe`` path below.
 
 .. list-table:: Unit runs on the layout-size kn_top netlist, current RTL
    :header-rows: 1
@@ -824,6 +826,43 @@ paths had not finished when this was written.
 UNIT=kn_tagpipe SIZE=layout``) met it with 253 ps. In the ``kn_top`` build
 its parts (``kn_tp_decide``, ``kn_tp_correct`` and the others) are mapped as
 separate modules, so the T4 path is not optimized across them.
+
+In the ``kn_top`` runs the worst endpoint of ``kn_data`` has 469.7 ps, of
+``kn_ingress`` 707.9 ps, of ``kn_mshr`` 881.8 ps, of ``kn_mem`` 758.7 ps, of
+``kn_dist`` (and of both ports) 281.9 ps, on a path of the reorder buffer from
+``complete_q`` to ``head_q`` (depth 44), and of ``kn_csr`` 781.6 ps. The
+replay queue path through ``kn_ingress`` into T1, which missed by 10.4 ns on
+the earlier RTL, has 70.9 ps here, still through a pin over the slew limit.
+The slice run counts 12,639 pins over the slew limit.
+
+.. list-table:: Named paths on the layout-size kn_top netlist, current RTL
+   :header-rows: 1
+
+   * - name
+     - slack (ps)
+     - depth
+     - from
+     - to
+   * - ``t5_issue``
+     - 1,087.3
+     - 27
+     - ``u_tagpipe.u_commit`` ``data_op_t5_o[78]``
+     - ``u_data`` bank 2 ``cmd_way_en_q[4]``
+   * - ``t4_wdb_read``
+     - 1,513.0
+     - 15
+     - ``u_tagpipe`` ``dec_t4_q[102]``
+     - ``u_ingress.u_wdb`` macro read address (over the slew limit inside ``kn_data``)
+   * - ``retire_free_count``
+     - 1,165.8
+     - 24
+     - ``u_data.u_merge`` ``slot_complete_q[1]``
+     - ``u_tagpipe`` ``entry_t4_q[187]``
+
+These figures were taken by running syn/hier_timing.py with the arguments of
+``make synth UNIT=kn_top SIZE=layout`` on the netlist of that target's Yosys
+step, which had been made separately. The full-size netlist of the current RTL
+was not finished in time for the step.
 
 Open issues
 ~~~~~~~~~~~

@@ -53,8 +53,8 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Area: five units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (134,051), kn_mshr (102,434), kn_mem (89,135), kn_data (225,345) and kn_dist, which is to be laid out as its replicated part kn_dist_port (42,547 cells for one port, 2,547 over the limit) and its response buffer part kn_dist_rsp (8,525 cells and 18 macros for the read-line lane). kn_csr, kn_maint and kn_ingress are laid out and signed off on the current RTL (*Synthesis and layout*; kn_ingress with 12.9 ps of setup slack at the slow corner). The first layout of kn_dist_rsp (8,525 cells with 18 macros) stopped in global routing after hold repair had added 1,770 buffers and still left 85 ps of hold violation at the write data pins of its RAM macros, which take the arriving flit straight from the ports; the port delays refer to a register's clock pin, and the macros sit on a later branch of the clock tree. kn_ingress needed a second layout: the first, with the ports timed from the ideal clock edge, stopped at clock tree synthesis after 8,855 hold buffers. The largest remaining contributors are the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr (a version that encodes the pending entry of each way and reads its fields through one mux per way synthesized larger, 145,950 cells with -151 ps of slack, and was not kept), the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro), and the reorder-buffer logic of kn_dist_port, its largest part (per-slot flags, IDs and links, the tail-search compares and the 128-way start arbiter).
 - kn_dist at the full size has not been synthesized as a whole; one full-size kn_dist_port is 43,983 cells (`make synth UNIT=kn_dist_port SIZE=full`). Its response buffers are now one 1R1W RAM per slice and lane in kn_dist_rsp, shared by the ports, because a slice sends at most one flit per cycle on a lane while a port can receive from every slice at once. The read-line RAM of a slice (40 x 521 bits) tiles nine fakeregfile_64x64 macros, but the acknowledgement RAM (40 x 72 bits, mostly the 64-bit atomic result) is under the 4,096 bits at which the ASAP7 wrapper uses a macro, so the 16 slices keep 46,080 acknowledgement bits in flops, as many as the per-port buffers held before. The read-line part alone (`make synth UNIT=kn_dist_rsp SIZE=full`) is 139,626 cells with 144 macros and meets the clock with 461 ps. The acknowledgement lane has not been synthesized at the full size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
-- Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 253 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 209 ps (`make synth UNIT=kn_mshr SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, by its run with slice 0 in gates (*Synthesis and layout*, "Timing kn_top"). That run has not yet been made on a kn_top netlist of the current RTL. On the full-size netlist of the earlier RTL the first two had 386.8 ps and 1,516.8 ps of slack, and the third did not exist there.
-- `make synth` of kn_top now stops after Yosys and times the hierarchical netlist in OpenSTA unit by unit, with the slices' units as timing models in the kn_top runs, because OpenROAD's flat link of the 117 MB full-size netlist was killed at 18 GB (*Synthesis and layout*, "Timing kn_top"). A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The timing step has run on that netlist only, with its kn_dist left out (*Synthesis and layout*, "Timing of kn_top"; about 50 minutes, at most 3.6 GB in one run): the worst path of slice 0 misses 2.35 ns by 10.4 ns, because synthesis maps each unit on its own and leaves the nets between units unbuffered, so that one AO21x1 of kn_ingress drives bit 54 of the operation into 275 inputs of kn_tagpipe. Its slice run counts 14,132 pins over the 320 ps slew limit. Layout buffers such nets, so that figure says little about the clock. Within the slew limit the worst path is that RTL's kn_tagpipe T4 decision path (-125.2 ps). On the layout-size netlist of the current RTL every unit run finished (kn_data 235.7 ps, kn_mshr 204.0 ps, kn_mem 233.4 ps, kn_ingress 62.1 ps, kn_maint and both kn_dist_rsp above 690 ps), and kn_tagpipe misses by 0.8 ps on its T4 path (dec_t4_q to entry_t4_q, depth 54), which its own flat synthesis meets with 253 ps, because the kn_top build maps its parts as separate modules. The kn_top runs and the three named paths have no result on the current RTL, and kn_dist has not been timed at the full size. Synthesis flattens kn_slice, kn_csr, kn_dist_port and, on the current RTL, kn_dist into their parents, so they are reported from their instance paths in the kn_top runs, not timed alone. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
+- Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 253 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 209 ps (`make synth UNIT=kn_mshr SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, by its run with slice 0 in gates (*Synthesis and layout*, "Timing kn_top"). On the layout-size kn_top netlist of the current RTL they have 1,087.3 ps, 1,513.0 ps and 1,165.8 ps of slack (syn/hier_timing.py with the arguments of `make synth UNIT=kn_top SIZE=layout`).
+- `make synth` of kn_top now stops after Yosys and times the hierarchical netlist in OpenSTA unit by unit, with the slices' units as timing models in the kn_top runs, because OpenROAD's flat link of the 117 MB full-size netlist was killed at 18 GB (*Synthesis and layout*, "Timing kn_top"). A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The timing step has run on that netlist only, with its kn_dist left out (*Synthesis and layout*, "Timing of kn_top"; about 50 minutes, at most 3.6 GB in one run): the worst path of slice 0 misses 2.35 ns by 10.4 ns, because synthesis maps each unit on its own and leaves the nets between units unbuffered, so that one AO21x1 of kn_ingress drives bit 54 of the operation into 275 inputs of kn_tagpipe. Its slice run counts 14,132 pins over the 320 ps slew limit. Layout buffers such nets, so that figure says little about the clock. Within the slew limit the worst path is that RTL's kn_tagpipe T4 decision path (-125.2 ps). On the layout-size netlist of the current RTL the whole step ran in 36 minutes (at most 3.0 GB): 1,307,657 cells, worst slack -0.8 ps, on a kn_tagpipe T4 path (dec_t4_q to entry_t4_q, depth 54) that its own flat synthesis meets with 253 ps, because the kn_top build maps its parts as separate modules. The replay path through kn_ingress that failed on the earlier RTL has 70.9 ps there. The step has not run on a full-size netlist of the current RTL, so kn_dist has not been timed at the full size. Synthesis flattens kn_slice, kn_csr, kn_dist_port and, on the current RTL, kn_dist into their parents, so they are reported from their instance paths in the kn_top runs, not timed alone. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
 - `make gls` checks kn_csr, kn_maint, kn_ingress and kn_dist_rsp. The last two wrappers passed on the netlists of their layout runs with the same Icarus command run by hand; the whole `make gls` has not been run since they joined. `make gls-top` (the top-level smoke test on the layout-size kn_top netlist with the cell models) has not run, because the layout-size kn_top synthesis it needs has not been made.
 - The full-size top-level tests (`make test-full`) are not part of CI, because their model alone takes more than half an hour to build. kn_slice takes its sizes from kn_cfg_pkg, so Verilator 5.052 builds the full-size model with kn_slice as one hierarchical block, about 126 MB of C++ instead of about 350 MB. It built in 2,185 s with four compile jobs on the loaded machine (at most 0.63 GB in one process), where the flat build had taken about two and a half hours. The block is called through a generated wrapper at every change of a slice input, so the model runs more slowly than a flat one: at the layout size the hierarchical build ran the smoke test four to six times slower. Verilator also applies a bind on kn_slice to that wrapper, where kn_slice_chk samples undriven nets and fails when reset ends, so the full build binds the checker to kn_mshr (*Knighton-LLC verification plan*, section "Sizes"). On this model `test_hit_latency_full` passed from random initial state: the worst unloaded read hit over the ten ports and sixteen slices took 13 cycles against 14 (53,540 cycles simulated, 1,829 s of run time). On the current RTL `test_smoke_every_port_every_slice_full` passed too (every one of the 10 ports to every one of the 16 slices, checked against the reference model, about 75 minutes of run time on the loaded machine). The other full-size tests have no result on the current RTL (the eight-port read hits and the clean miss stream were started on it and had not finished after 80 minutes): the first cycle after reset, same-ID bursts over all slices, two slices on one port, the random bursts, the eight-port read hits, the hit mix, the miss streams and the all-feature test.
 - The full-size variant of the all-feature random test (`test_all_features_full`) has not run and keeps its expected-failure mark. The layout variant passes on seeds 11, 12 and 13. Seed 12 had failed on a partial core write to a line whose memory reads fail, which the design wrote around with OKAY because no way was an allocation candidate during a power change. *Knighton-LLC interface* allows that, so the reference model now accepts OKAY or the fill's error for any write to such a line except an atomic. The response of a write merged into a failing fill is therefore no longer checked by its BRESP alone; the later reads and the final memory compare still check its bytes.
