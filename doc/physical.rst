@@ -7,7 +7,8 @@ platform's fakeram and fakeregfile macros for the RAMs. The RAM wrappers
 hold it in less area than flops would, or wherever it has more than 4,096
 bits, and keep the other arrays in flops (rtl/common_asap7.f, section "RAM
 mapping" below). The full-size design
-is synthesized and timed as a whole. The layout build (two slices of 256 KiB
+is synthesized as a whole with its hierarchy kept and timed module by module
+(see "Timing kn_top"). The layout build (two slices of 256 KiB
 and two request ports) is about 2 x 150,000 cells plus macros, which is more
 than one layout run on our machines can take, so ``make pnr`` places and routes
 it unit by unit, every unit from the same configuration and SDC. A unit that
@@ -61,12 +62,12 @@ After synthesis a run times the netlist at the slow corner with OpenSTA in
 OpenROAD (syn/timing.tcl) and writes ``kn_synth_timing.rpt`` beside the flow's reports:
 cells, area, worst slack, and the worst path of each of the three worst
 signals (bits of one bus count as one signal), then the worst flop-to-flop
-path. For ``kn_top`` it adds a line per unit with the cells, macros and area of
-the unit's first instance and the worst slack of any path ending in any of its
-instances, taken from the 20,000 worst endpoints, and for ``kn_data`` a line of
-the same kind per module (one bank, the issue, the bank port, the read stage,
-the fill merge, the line response FIFO and the ALU). The netlist is timed flat
-in both cases, so paths between modules are timed whole. Reset pins are not timed at
+path. For ``kn_data`` it adds a line per module (one bank, the issue, the
+bank port, the read stage, the fill merge, the line response FIFO and the
+ALU) with the cells, macros and area of the module's first instance and the
+worst slack of any path ending in any of its instances, taken from the 20,000
+worst endpoints. The netlist is timed flat, so paths between modules are timed
+whole. ``kn_top`` is timed differently, as the next section describes. Reset pins are not timed at
 this point because the reset net is not yet buffered. After a layout run the same script checks sign-off on the routed
 design with extracted parasitics and fails the target unless every signal net
 is routed, the router reports no DRC violation, and setup, hold, recovery and
@@ -153,6 +154,112 @@ behavioral models. The unit test ``test_ram`` (dv/unit/common) runs random
 traffic on both mappings against a model of the rows, and ``test_ram_mapping``
 checks the choice of flops or macros, the shape and the number of macros
 against a reference of the rule written from this section.
+
+Timing kn_top
+-------------
+
+OpenROAD links a netlist into one flat database, and the link of the
+full-size ``kn_top`` netlist (14.8 million cells) was killed at 18 GB. A
+``kn_top`` synthesis therefore stops after Yosys, before the flow's synth
+target writes the netlist into an OpenROAD database, and its timing step uses
+OpenSTA on its own without ever linking the whole chip (syn/hier_timing.py,
+which runs syn/hier_timing.tcl once per step). It reads the hierarchical netlist that
+Yosys writes, where instances with the same parameters share one module named
+after its first instance (``kn_data$kn_top.g_slice[0].u_slice.u_data``), and
+works in three steps.
+
+#. Every unit module is linked on its own and timed with syn/constraint.sdc,
+   as in ``make synth UNIT=<unit>``: ``kn_ingress``, ``kn_tagpipe``,
+   ``kn_mshr``, ``kn_mem``, ``kn_data``, ``kn_maint`` and ``kn_dist``, and
+   ``kn_slice``, ``kn_dist_port``, ``kn_dist_rsp`` and ``kn_csr`` where
+   synthesis kept them as modules. The run of a slice unit also writes a
+   Liberty timing model of the unit with OpenSTA's ``write_timing_model``. The
+   model holds the setup and hold margin from each input to the registers
+   behind it, the clock-to-output delay of each output as a function of its
+   load, and the delay of each combinational path from an input to an output.
+#. ``kn_top`` is linked with slice 0 and ``kn_csr`` in gates and the units of
+   the other slices replaced by their models. ``kn_dist`` is a black box where
+   synthesis kept it as one module, and in gates otherwise, because the glue
+   that synthesis flattens into ``kn_top`` has no name to select it by. This
+   run times every path inside slice 0 in gates, including the paths between
+   its units that no unit build sees.
+#. ``kn_top`` is linked again with ``kn_dist`` and ``kn_csr`` in gates and the
+   units of all slices replaced by their models. This run times ``kn_dist``
+   and the paths between it, the slices and ``kn_csr``.
+
+Every path of the design is timed in at least one of these runs, either in
+gates or through a model at one or both ends. A path inside one unit is timed
+in gates in the unit's own run, with its port budget where it reaches a port.
+The largest run is the second one, which holds one slice in gates.
+
+Synthesis maps every kept module on its own, so the nets between modules are
+not buffered. A unit output driven by one small gate can fan out to hundreds
+of inputs in the next unit (before placement nothing limits this), and
+OpenSTA then computes slews and delays of several nanoseconds for that stage.
+Floorplan repair buffers such nets, so their slack after synthesis says little.
+The step therefore marks every reported path at its first pin over the
+libraries' 320 ps slew limit and gives each worst slack twice: over all paths,
+and over the paths with no pin over the limit (``limited``). It also counts
+the pins over the slew limit and the drivers over their maximum capacitance.
+
+``kn_slice``, ``kn_csr``, ``kn_dist_port`` and, on the current RTL,
+``kn_dist`` hold little logic of their own besides their parts, and synthesis
+flattens every module under about 1,000 NAND2 equivalents of its own into its
+parent, so in the netlists made so far they are not modules. Such a unit is reported from the path of its first
+instance. Its cells are those of the modules and named cells under that path,
+and its slack is that of the worst endpoint under it in the ``kn_top`` runs.
+Glue cells that synthesis left in ``kn_top`` without a name are counted in the
+total only.
+
+The step writes ``kn_synth_timing.rpt`` beside the flow's reports, and the
+runs' own reports, logs and models into its ``hier`` folder. A unit run whose
+netlist, SDC, script and settings have not changed since it passed is kept,
+so a failed ``kn_top`` run can be repeated without making the models again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - contents
+   * - ``top``
+     - cells, macros and area of the design (every module counted once per instance) and the worst slack of the two ``kn_top`` runs, over all paths and within the slew limit
+   * - ``unit``
+     - per unit module that synthesis kept, its instance count, the cells, macros and area of one instance and of all of them, and its worst slack when timed alone
+   * - ``instance``
+     - per unit of ``HIER_UNITS`` (syn/flow.mk), by the path of one instance, the cells, macros and area under that path and the worst slack of the endpoints under it in the ``kn_top`` runs
+   * - ``<unit> path``, ``<unit> internal``, ``<unit> overloaded``
+     - the worst path of each of the three worst signals of the unit's own run, its worst flop-to-flop path, and its pins over the slew limit
+   * - ``kn_top slice0``, ``kn_top dist``
+     - the same for the two ``kn_top`` runs, split into paths with both ends in slice 0 (``inside``) and the others (``outside``), the worst slack under each instance path (``region``) and, in the first run, the named paths (below)
+   * - ``run``
+     - wall-clock time and peak memory of each OpenSTA run
+
+The named paths are the paths between units of slice 0 that the unit builds
+cannot time. Each is the worst path through two groups of unit pins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - path
+     - through
+   * - ``t5_issue``
+     - T5 issue into the bank command registers
+     - ``u_data`` T5 inputs, then any pin of a data bank
+   * - ``t4_wdb_read``
+     - T4 reservation into the WDB read through the merge pop
+     - ``u_data`` reservation inputs, then its WDB read outputs
+   * - ``retire_free_count``
+     - fill-queue retirement into the MSHR free count that T3 reads
+     - ``u_mshr`` merge-done input, then its T3 free count output
+
+The target fails if an OpenSTA run exits with an error, a report lacks one of
+its sections, a named path finds no pin or no constrained path, a unit's
+cell count in OpenSTA differs from the netlist's, or the netlist holds no
+slice. The models are taken with an ideal transition
+at each input and carry one setup margin per input, so a path through a model
+is timed a few picoseconds optimistically at the model's input. Before clock
+tree synthesis the clock is ideal, so the model needs no clock latency.
 
 Configurations
 --------------
@@ -762,6 +869,192 @@ multiplexers, SECDED correction and the response or acknowledgement build)
 meets the clock in the same cycle with 625 ps to spare, so it needs no stage of
 its own and the unloaded read hit stays at 13 cycles.
 
+Timing of kn_top
+~~~~~~~~~~~~~~~~
+
+The step of "Timing kn_top" has so far run on one full-size netlist, that of
+the earlier RTL described under "Not run yet" (before the fault fixes, the
+data path timing change and the ``kn_dist`` response RAMs). For that run the
+body of its ``kn_dist`` module was removed, because that ``kn_dist`` (2.5
+million cells with response buffers in every port) has since been replaced.
+The run therefore times the slices, ``kn_csr`` and the paths between them,
+and not ``kn_dist``. Its figures show the method and the kind of path it
+finds. They are not those of the current RTL.
+
+.. list-table:: kn_top timing at the full size, earlier RTL without kn_dist
+   :header-rows: 1
+
+   * - unit
+     - cells (macros), one instance
+     - instances
+     - worst slack alone, all / limited (ps)
+     - worst slack in ``kn_top``, all / limited (ps)
+   * - ``kn_data``
+     - 301,548 (384)
+     - 16
+     - -170.0 / -170.0
+     - -123.2 / -123.2
+   * - ``kn_tagpipe``
+     - 156,630 (276)
+     - 16
+     - -125.2 / -125.2
+     - -10,412.3 / -125.2
+   * - ``kn_ingress``
+     - 110,946 (9)
+     - 16
+     - -89.0 / 3.2
+     - 544.0 / 544.0
+   * - ``kn_mshr``
+     - 100,038 (4)
+     - 16
+     - 172.5 / 172.5
+     - 836.2 / 836.2
+   * - ``kn_mem``
+     - 88,604 (9)
+     - 16
+     - 221.0 / 221.0
+     - 664.8 / 954.0
+   * - ``kn_maint``
+     - 4,366 (0)
+     - 16
+     - 865.4 / 865.4
+     - 565.5 / 565.5
+   * - ``kn_slice`` (flattened)
+     - 762,135 (682)
+     - 16
+     - not a module
+     - -10,412.3 / -125.2
+   * - ``kn_csr`` (flattened)
+     - 10,797 (2)
+     - 1
+     - not a module
+     - 528.9 / 766.4
+
+The cell counts of the netlist agree with Yosys's statistics (14,752,274
+cells and 20,087,591 um2 for the whole design with ``kn_dist``). The worst
+path of slice 0 misses the clock by 10.4 ns. It runs from the replay queue
+state in ``kn_tagpipe`` through the pick of ``kn_ingress`` back into T1 of
+``kn_tagpipe`` and arrives at 1.41 ns at the last gate of ``kn_ingress``, an
+AO21x1 that drives bit 54 of ``ingress_tagpipe_op`` into 275 inputs (1,362 fF)
+of ``kn_tagpipe``. That one stage takes 8.7 ns. The slice run counts 14,132
+pins over the slew limit and 2,591 drivers over their maximum capacitance,
+most of them on such nets between units. Within the slew limit the worst path
+of the design is the ``kn_tagpipe`` path of that RTL from ``dec_t4_q`` to
+``dec_t4_q`` (-125.2 ps, depth 51). Through the models, the worst path
+between units is the secondary valid from ``kn_mshr`` into ``kn_data``
+(-117.3 ps). The named paths of that RTL have slack: ``t5_issue`` 386.8 ps
+(depth 41, from ``u_commit.data_op_t5_o`` to bank 0 ``cmd_wdata_q``) and
+``t4_wdb_read`` 1,516.8 ps (depth 15, into the WDB macro read address, over
+the slew limit inside ``kn_data``). That RTL has no T3 free count output, so
+``retire_free_count`` was left out of that run.
+
+The runs took, on a machine with a load of about 30: ``kn_data`` 1,078 s with
+a peak of 1.5 GB (most of it in ``write_timing_model``), ``kn_ingress`` 301 s,
+``kn_mshr`` 218 s, ``kn_tagpipe`` 204 s, ``kn_mem`` 82 s and ``kn_maint``
+23 s (0.5 to 0.9 GB each), the ``kn_top`` run with slice 0 in gates 671 s
+with a peak of 3.6 GB, and the run with the slices as models 399 s with
+0.7 GB. The runs are made one after the other.
+
+The step was then started on the layout-size ``kn_top`` netlist of the
+current RTL, in which synthesis kept ``kn_dist_rsp`` as a module and flattened
+``kn_dist`` into ``kn_top``. The whole step took 36 minutes, most of it the
+``kn_data`` model, and at most 3.0 GB in one run (the ``kn_top`` run with
+slice 0 in gates, 189 s). The design is 1,307,657 cells with 544 macros and
+789,685 um2. Its worst slack is -0.8 ps, over all paths and within the slew
+limit, on the ``kn_tagpipe`` path below.
+
+.. list-table:: Unit runs on the layout-size kn_top netlist, current RTL
+   :header-rows: 1
+
+   * - unit
+     - cells (macros)
+     - worst slack alone, all / limited (ps)
+     - worst flop-to-flop slack (ps)
+     - run
+   * - ``kn_data``
+     - 225,789 (192)
+     - 235.7 / 235.7
+     - 525.5
+     - 1,107 s, 1.1 GB
+   * - ``kn_tagpipe``
+     - 135,385 (38)
+     - -0.8 / -0.8
+     - -0.8
+     - 197 s, 0.7 GB
+   * - ``kn_mshr``
+     - 102,261 (4)
+     - 204.0 / 204.0
+     - 1,011.9
+     - 210 s, 0.6 GB
+   * - ``kn_mem``
+     - 89,623 (9)
+     - 233.4 / 233.4
+     - 767.0
+     - 93 s, 0.5 GB
+   * - ``kn_ingress``
+     - 38,867 (9)
+     - 62.1 / 168.7
+     - 978.6
+     - 70 s, 0.4 GB
+   * - ``kn_dist_rsp`` (read lines)
+     - 8,535 (18)
+     - 696.2 / 1,185.4
+     - 1,397.4
+     - 13 s, 0.4 GB
+   * - ``kn_dist_rsp`` (acknowledgements)
+     - 7,185 (0)
+     - 1,100.7 / 1,100.7
+     - 1,691.7
+     - 14 s, 0.4 GB
+   * - ``kn_maint``
+     - 4,231 (0)
+     - 868.7 / 868.7
+     - 1,381.1
+     - 18 s, 0.4 GB
+
+``kn_tagpipe`` misses the clock by 0.8 ps here, from ``dec_t4_q[240]`` to
+``entry_t4_q[187]`` (depth 54), where its own synthesis (``make synth
+UNIT=kn_tagpipe SIZE=layout``) met it with 253 ps. In the ``kn_top`` build
+its parts (``kn_tp_decide``, ``kn_tp_correct`` and the others) are mapped as
+separate modules, so the T4 path is not optimized across them.
+
+In the ``kn_top`` runs the worst endpoint of ``kn_data`` has 469.7 ps, of
+``kn_ingress`` 707.9 ps, of ``kn_mshr`` 881.8 ps, of ``kn_mem`` 758.7 ps, of
+``kn_dist`` (and of both ports) 281.9 ps, on a path of the reorder buffer from
+``complete_q`` to ``head_q`` (depth 44), and of ``kn_csr`` 781.6 ps. The
+replay queue path through ``kn_ingress`` into T1, which missed by 10.4 ns on
+the earlier RTL, has 70.9 ps here, still through a pin over the slew limit.
+The slice run counts 12,639 pins over the slew limit.
+
+.. list-table:: Named paths on the layout-size kn_top netlist, current RTL
+   :header-rows: 1
+
+   * - name
+     - slack (ps)
+     - depth
+     - from
+     - to
+   * - ``t5_issue``
+     - 1,087.3
+     - 27
+     - ``u_tagpipe.u_commit`` ``data_op_t5_o[78]``
+     - ``u_data`` bank 2 ``cmd_way_en_q[4]``
+   * - ``t4_wdb_read``
+     - 1,513.0
+     - 15
+     - ``u_tagpipe`` ``dec_t4_q[102]``
+     - ``u_ingress.u_wdb`` macro read address (over the slew limit inside ``kn_data``)
+   * - ``retire_free_count``
+     - 1,165.8
+     - 24
+     - ``u_data.u_merge`` ``slot_complete_q[1]``
+     - ``u_tagpipe`` ``entry_t4_q[187]``
+
+These figures were taken by running syn/hier_timing.py with the arguments of
+``make synth UNIT=kn_top SIZE=layout`` on the netlist of that target's Yosys
+step, which had been made separately. The full-size netlist of the current RTL
+was not finished in time for the step.
+
 Open issues
 ~~~~~~~~~~~
 
@@ -818,9 +1111,9 @@ on the RTL before the fault fixes, the data path timing change and the
 1.7 GB, most of it in ABC: 14.8 million cells, 11,014 of them macros (6,144
 fakeram7_256x256, 4,506 fakeregfile_128x64 and 364 fakeregfile_64x64), and
 20.1 mm2 of cells and macros, of which 18.2 mm2 are macros. OpenROAD then
-links the 117 MB netlist into one flat database, and that step was killed at
-18 GB, so the full-size timing and the paths that cross units are still
-missing. Apart from ``kn_csr``, ``kn_maint``, ``kn_dist_port`` and the
+linked the 117 MB netlist into one flat database, and that step was killed at
+18 GB. The timing step of "Timing kn_top" replaces that link, and its first
+run on this netlist is described under "Timing of kn_top". Apart from ``kn_csr``, ``kn_maint``, ``kn_dist_port`` and the
 read-line ``kn_dist_rsp`` the units were not synthesized at the full size on
 their own.
 

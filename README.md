@@ -57,8 +57,8 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - Area: five units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (127,022), kn_mshr (67,218), kn_mem (83,393), kn_data (225,345) and kn_dist, which is to be laid out as its replicated part kn_dist_port (42,547 cells for one port, 2,547 over the limit) and its response buffer part kn_dist_rsp (13,977 cells and 18 macros for the read-line lane). kn_csr, kn_maint and kn_ingress are laid out and signed off on the current RTL (*Synthesis and layout*; kn_ingress with 12.9 ps of setup slack at the slow corner). The first layout of kn_dist_rsp (8,525 cells with 18 macros) stopped in global routing after hold repair had added 1,770 buffers and still left 85 ps of hold violation at the write data pins of its RAM macros, which then took the arriving flit straight from the ports against the macros' 50 ps hold time. The RAM writes are now registered inside kn_dist_rsp, with the delivery and credit timing unchanged, and the second layout of the unit on that RTL has not run yet. kn_ingress needed a second layout: the first, with the ports timed from the ideal clock edge, stopped at clock tree synthesis after 8,855 hold buffers. The largest remaining contributors are the partition table and the 128 occupancy counters of kn_repl (both in flops), the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr, which the tag pipeline reads whole in T2 for its tag repair (about 36,000 of the unit's 67,218 cells: a `make synth UNIT=kn_mshr SIZE=layout` of a copy with those repair outputs tied to zero gave 31,019 cells; a version that encodes the pending entry of each way and reads its fields through one mux per way synthesized larger, 145,950 cells with -151 ps of slack, and was not kept; the record fields read by index now come from five RAM copies, which took kn_mshr from 102,434 cells), the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro) and its write-tracking table with three line compares per entry (showing W from the write-back RAM's read register instead of a W FIFO took kn_mem from 89,135 cells), and the reorder-buffer logic of kn_dist_port, its largest part (per-slot flags, IDs and links, the tail-search compares and the 128-way start arbiter).
 - kn_dist at the full size has not been synthesized as a whole; one full-size kn_dist_port is 43,983 cells (`make synth UNIT=kn_dist_port SIZE=full`). Its response buffers are now one 1R1W RAM per slice and lane in kn_dist_rsp, shared by the ports, because a slice sends at most one flit per cycle on a lane while a port can receive from every slice at once. The read-line RAM of a slice (40 x 521 bits) tiles nine fakeregfile_64x64 macros, and the acknowledgement RAM (40 x 72 bits, mostly the 64-bit atomic result) now tiles two, where it was 46,080 bits of flops over the 16 slices under the earlier ASAP7 mapping rule (*Synthesis and layout*, section "RAM mapping"). The read-line part alone (`make synth UNIT=kn_dist_rsp SIZE=full`) is 186,166 cells with 144 macros and meets the clock with 413 ps. It was 139,626 cells before its RAM writes were registered, and the difference is mostly the copy of each slice's write register that a pop of the row being written reads, with the enable multiplexers of both registers. The acknowledgement lane has not been synthesized at the full size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
-- Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 304 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 177 ps (`make synth UNIT=kn_mshr SIZE=layout`), and kn_mem with 225 ps (`make synth UNIT=kn_mem SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, which has not been made.
-- The full-size `make synth` of kn_top gives no timing. A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The next step, OpenROAD's link of the 117 MB netlist, flattens the hierarchy and was killed at 18 GB of memory, so no slack and no per-unit breakdown of the full size was reported. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
+- Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 253 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 209 ps (`make synth UNIT=kn_mshr SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, by its run with slice 0 in gates (*Synthesis and layout*, "Timing kn_top"). On the layout-size kn_top netlist of the current RTL they have 1,087.3 ps, 1,513.0 ps and 1,165.8 ps of slack (syn/hier_timing.py with the arguments of `make synth UNIT=kn_top SIZE=layout`).
+- `make synth` of kn_top now stops after Yosys and times the hierarchical netlist in OpenSTA unit by unit, with the slices' units as timing models in the kn_top runs, because OpenROAD's flat link of the 117 MB full-size netlist was killed at 18 GB (*Synthesis and layout*, "Timing kn_top"). A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The timing step has run on that netlist only, with its kn_dist left out (*Synthesis and layout*, "Timing of kn_top"; about 50 minutes, at most 3.6 GB in one run): the worst path of slice 0 misses 2.35 ns by 10.4 ns, because synthesis maps each unit on its own and leaves the nets between units unbuffered, so that one AO21x1 of kn_ingress drives bit 54 of the operation into 275 inputs of kn_tagpipe. Its slice run counts 14,132 pins over the 320 ps slew limit. Layout buffers such nets, so that figure says little about the clock. Within the slew limit the worst path is that RTL's kn_tagpipe T4 decision path (-125.2 ps). On the layout-size netlist of the current RTL the whole step ran in 36 minutes (at most 3.0 GB): 1,307,657 cells, worst slack -0.8 ps, on a kn_tagpipe T4 path (dec_t4_q to entry_t4_q, depth 54) that its own flat synthesis meets with 253 ps, because the kn_top build maps its parts as separate modules. The replay path through kn_ingress that failed on the earlier RTL has 70.9 ps there. The step has not run on a full-size netlist of the current RTL, so kn_dist has not been timed at the full size. Synthesis flattens kn_slice, kn_csr, kn_dist_port and, on the current RTL, kn_dist into their parents, so they are reported from their instance paths in the kn_top runs, not timed alone. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
 - `make gls` passes for kn_csr, kn_maint, kn_ingress, kn_dist_rsp and kn_data_bank (*Synthesis and layout*, section "Gate-level check"). `make gls-top` (the top-level smoke test on the layout-size kn_top netlist) has not passed. Its one run on that netlist converted the cells to their Liberty functions in 12 minutes (6.4 GB, 3.19 million gates), and then the kernel killed its Verilator build for lack of memory at 6.3 GB, while other builds shared the machine, so the smoke test did not run. The same route passed the eleven kn_csr unit tests on the kn_csr netlist, and syn/gls_top.py passes with the RTL kn_top standing in for the netlist.
 - The full-size top-level tests (`make test-full`) are not part of CI, because their model alone takes more than half an hour to build. kn_slice takes its sizes from kn_cfg_pkg, so Verilator 5.052 builds the full-size model with kn_slice as one hierarchical block, about 126 MB of C++ instead of about 350 MB. It built in 2,185 s with four compile jobs on the loaded machine (at most 0.63 GB in one process), where the flat build had taken about two and a half hours. The block is called through a generated wrapper at every change of a slice input, so the model runs more slowly than a flat one: at the layout size the hierarchical build ran the smoke test four to six times slower. Verilator also applies a bind on kn_slice to that wrapper, where kn_slice_chk samples undriven nets and fails when reset ends, so the full build binds the checker to kn_mshr (*Knighton-LLC verification plan*, section "Sizes"). On the current RTL, run up to five at a time on the loaded machine at 6 to 20 simulated cycles per second, these passed: the smoke test of every port to every slice (40,628 cycles, 2,004 s), the first cycle after reset (37,042 cycles, 1,164 s), two slices on one port (36,390 cycles, 5,549 s), 4,500 random bursts to hot lines in every slice (41,286 cycles, 5,867 s), the eight-port read hits at 1.000 lines per cycle (56,990 cycles, 2,680 s) the hit mix of seven reading ports and one writing at 0.894 lines per cycle (59,214 cycles, 6,784 s) and the dirty-victim miss stream at 0.697 lines per cycle (147,494 cycles, 10,224 s). These had not finished and have no result on the current RTL: same-ID bursts over all slices (waiting for a worker), the clean-victim miss stream, the read-hit latency and the all-feature test (still running). `test_hit_latency_full` passed on an earlier state of the RTL, before the kn_dist response RAMs that lie on the read-hit path (13 cycles against 14, 53,540 cycles simulated, 1,829 s), so that figure is not a result on the current RTL. Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 36,000 cycles.
 - `test_maint_walk_internal_share` fails and is marked as an expected failure: a clean of all lines with no traffic takes 4,116 cycles at the layout size, where INTERNAL_SHARE at its reset value 4 allows at most 4 internal picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice (*Knighton-LLC interface*, section "Scrubber and internal share"). A probe measured the same 4,116 cycles at INTERNAL_SHARE 16, 4 and 1, so the maintenance walk is not limited by the register. The full-size tests show the same, since their clean of all lines, which needs at least 131,072 cycles at that setting, fits into runs of 36,390 to 59,214 cycles.
