@@ -259,7 +259,9 @@ module kn_rob_formal #(
   // shape and per-ID sequence number of every live burst, and the beat held
   // in the R output register
   localparam int unsigned SeqW = SlotW + 1;
-  localparam int unsigned DescLenLsb = 2 + 4 * SlotW;
+  localparam int unsigned DescLenLsb = 4 * SlotW;
+  localparam int unsigned DescIdLsb = DescLenLsb + 8;
+  localparam int unsigned LinkW = (SlotW > 1) ? SlotW : 1;
 
   logic [DEPTH-1:0] g_live_q;
   logic [DEPTH-1:0][SlotW-1:0] g_owner_q;
@@ -269,6 +271,8 @@ module kn_rob_formal #(
   logic [DEPTH-1:0][1:0] g_lines_m1_q;
   logic [DEPTH-1:0][3:0][1:0] g_beat_line_q;
   logic [DEPTH-1:0] g_err_q;
+  logic [DEPTH-1:0] g_id_q;
+  logic r_gid_q;
   logic [1:0][SeqW-1:0] g_created_q;
   logic [1:0][SeqW-1:0] g_fin_q;
   logic [SlotW-1:0] w_slot_q;
@@ -287,7 +291,7 @@ module kn_rob_formal #(
 
   assign fin_valid = u_rob.fin_valid;
   assign fin_slot = u_rob.fin_slot;
-  assign fin_id = u_rob.id_q[fin_slot];
+  assign fin_id = g_id_q[fin_slot];
   assign burst_slot = first ? alloc_slot : u_rob.burst_q;
   assign issue_en = u_rob.issue_en;
   assign issue_start = issue_en && u_rob.start;
@@ -302,6 +306,7 @@ module kn_rob_formal #(
       w_fin_q <= 1'b0;
       r_tag_q <= 1'b0;
       r_beat_q <= '0;
+      r_gid_q <= 1'b0;
     end else begin
       if (first) begin
         g_live_q[alloc_slot] <= 1'b1;
@@ -315,6 +320,7 @@ module kn_rob_formal #(
       if (issue_start) begin
         r_tag_q  <= tag_q[issue_slot];
         r_beat_q <= '0;
+        r_gid_q  <= g_id_q[issue_slot];
       end else if (issue_cur) begin
         r_tag_q  <= tag_q[issue_slot];
         r_beat_q <= u_rob.cur_beat_q[1:0];
@@ -333,13 +339,18 @@ module kn_rob_formal #(
       g_lines_m1_q[alloc_slot] <= lines_m1_i;
       g_beat_line_q[alloc_slot] <= beat_line_i;
       g_err_q[alloc_slot] <= err_i;
+      g_id_q[alloc_slot] <= id_i;
     end
     if (watch) w_slot_q <= alloc_slot;
   end
 
   // Helpers
+  function automatic logic [SlotW-1:0] next_slot(input logic [SlotW-1:0] slot);
+    return SlotW'(u_rob.link_q[slot]);
+  endfunction
+
   function automatic logic [SeqW-1:0] age(input logic [SlotW-1:0] slot);
-    return g_seq_q[slot] - g_fin_q[u_rob.id_q[slot]];
+    return g_seq_q[slot] - g_fin_q[g_id_q[slot]];
   endfunction
 
   logic [1:0][SeqW-1:0] live_count;
@@ -348,21 +359,32 @@ module kn_rob_formal #(
   logic [DEPTH-1:0][SlotW-1:0] desc_beat_slot;
   logic [DEPTH-1:0][3:0][SlotW-1:0] desc_slot;
   logic [DEPTH-1:0][7:0] desc_len;
-  logic [DEPTH-1:0][1:0] desc_lines_m1;
+  logic [DEPTH-1:0] desc_id;
+  logic [DEPTH-1:0] current;
+  logic [DEPTH-1:0][3:0] line_open;
 
   always_comb begin
     live_count = '0;
     free_count = '0;
     older_live = '0;
     for (int slot = 0; slot < DEPTH; slot++) begin
-      if (g_live_q[slot]) live_count[u_rob.id_q[slot]] += 1'b1;
+      if (g_live_q[slot]) live_count[g_id_q[slot]] += 1'b1;
       free_count += (SlotW + 1)'(u_rob.free_q[slot]);
-      if (g_live_q[slot] && (u_rob.id_q[slot] == w_id_q) && (age(SlotW'(slot)) < age(w_slot_q))) begin
+      if (g_live_q[slot] && (g_id_q[slot] == w_id_q) && (age(SlotW'(slot)) < age(w_slot_q))) begin
         older_live += 1'b1;
       end
-      desc_len[slot] = u_rob.u_desc_ram.array_q[slot][DescLenLsb+:8];
-      desc_lines_m1[slot] = u_rob.u_desc_ram.array_q[slot][4*SlotW+:2];
+      desc_len[slot]  = u_rob.u_desc_ram.array_q[slot][DescLenLsb+:8];
+      desc_id[slot]   = u_rob.u_desc_ram.array_q[slot][DescIdLsb];
       desc_slot[slot] = u_rob.u_desc_ram.array_q[slot][0+:4*SlotW];
+      // The burst on the R channel, and the beats whose line slot it still
+      // holds: the first line's and those of lines with beats left to send
+      current[slot]   = u_rob.cur_valid_q && (u_rob.cur_slot_q == SlotW'(slot));
+      for (int beat = 0; beat < 4; beat++) begin
+        line_open[slot][beat] = !current[slot] || (8'(beat) >= u_rob.cur_beat_q)
+            || (g_beat_line_q[slot][beat] == 2'd0)
+            || ((u_rob.cur_beat_q <= 8'(g_len_q[slot]))
+                && (g_beat_line_q[slot][beat] == g_beat_line_q[slot][u_rob.cur_beat_q[1:0]]));
+      end
     end
   end
 
@@ -378,12 +400,14 @@ module kn_rob_formal #(
           assert (g_index_q[slot] <= g_lines_m1_q[g_owner_q[slot]]);
           assert ((g_index_q[slot] == '0) == (g_owner_q[slot] == SlotW'(slot)));
           assert (u_rob.present_q[slot] == !owed_q[slot]);
+          if (current[g_owner_q[slot]] && (g_index_q[slot] != '0)) begin
+            assert (g_index_q[slot] >= g_beat_line_q[g_owner_q[slot]][u_rob.cur_beat_q[1:0]]);
+          end
           assert (owed_q[slot] || !g_err_q[g_owner_q[slot]] || (g_owner_q[slot] == SlotW'(slot)));
           assert (tag_q[slot] == (w_armed_q && !w_fin_q && (g_owner_q[slot] == w_slot_q)));
           assert (!u_rob.is_tail_q[slot] || g_live_q[slot]);
           if (u_rob.present_q[slot] && !g_err_q[g_owner_q[slot]]) begin
-            assert (u_rob.u_data_ram.array_q[slot] == tag_q[slot]);
-            assert (u_rob.resp_q[slot] == kn_pkg::KN_RESP_OKAY);
+            assert (u_rob.u_data_ram.array_q[slot] == {kn_pkg::KN_RESP_OKAY, tag_q[slot]});
           end
           for (int other = 0; other < DEPTH; other++) begin
             if ((other != slot) && !u_rob.free_q[other] && (g_owner_q[other] == g_owner_q[slot])) begin
@@ -394,7 +418,7 @@ module kn_rob_formal #(
             assert (g_index_q[slot] < index_q);
           end
         end
-        assert (!u_rob.wait_q[slot] || g_live_q[slot]);
+        assert (!u_rob.head_q[slot] || g_live_q[slot]);
 
         // Live bursts
         if (g_live_q[slot]) begin
@@ -402,32 +426,28 @@ module kn_rob_formal #(
           assert (u_rob.err_q[slot] == g_err_q[slot]);
           assert (u_rob.last0_q[slot] == (g_len_q[slot] == '0));
           assert (!g_err_q[slot] || (g_lines_m1_q[slot] == '0));
-          assert (age(SlotW'(slot)) < live_count[u_rob.id_q[slot]]);
-          assert (u_rob.is_tail_q[slot]
-                  == (g_seq_q[slot] == g_created_q[u_rob.id_q[slot]] - 1'b1));
-          assert (u_rob.has_next_q[slot] == !u_rob.is_tail_q[slot]);
-          if (u_rob.has_next_q[slot]) begin
-            assert (g_live_q[u_rob.next_q[slot]]);
-            assert (u_rob.id_q[u_rob.next_q[slot]] == u_rob.id_q[slot]);
-            assert (g_seq_q[u_rob.next_q[slot]] == g_seq_q[slot] + 1'b1);
+          assert (age(SlotW'(slot)) < live_count[g_id_q[slot]]);
+          assert (u_rob.is_tail_q[slot] == (g_seq_q[slot] == g_created_q[g_id_q[slot]] - 1'b1));
+          if (u_rob.is_tail_q[slot]) begin
+            assert (u_rob.link_q[slot] == LinkW'(g_id_q[slot]));
+          end else begin
+            assert (g_live_q[next_slot(slot)]);
+            assert (g_id_q[next_slot(slot)] == g_id_q[slot]);
+            assert (g_seq_q[next_slot(slot)] == g_seq_q[slot] + 1'b1);
           end
           if (u_rob.head_q[slot]) assert (age(SlotW'(slot)) == '0);
-          if (!u_rob.wait_q[slot]) begin
-            assert (u_rob.cur_valid_q && (u_rob.cur_slot_q == SlotW'(slot)));
-          end
+          if (u_rob.head_q[slot]) assert (!current[slot]);
+          if ((age(SlotW'(slot)) == '0) && !current[slot]) assert (u_rob.head_q[slot]);
           for (int other = 0; other < DEPTH; other++) begin
-            if ((other != slot) && g_live_q[other] && (u_rob.id_q[other] == u_rob.id_q[slot])) begin
+            if ((other != slot) && g_live_q[other] && (g_id_q[other] == g_id_q[slot])) begin
               assert (g_seq_q[other] != g_seq_q[slot]);
             end
           end
-          if (busy_q && (u_rob.burst_q == SlotW'(slot))) begin
-            assert (!u_rob.complete_q[slot]);
-          end else begin
-            assert (u_rob.complete_q[slot]);
+          if (!(busy_q && (u_rob.burst_q == SlotW'(slot)))) begin
             assert (desc_len[slot] == 8'(g_len_q[slot]));
-            assert (desc_lines_m1[slot] == g_lines_m1_q[slot]);
+            assert (desc_id[slot] == g_id_q[slot]);
             for (int beat = 0; beat < 4; beat++) begin
-              if (2'(beat) <= g_len_q[slot]) begin
+              if ((2'(beat) <= g_len_q[slot]) && line_open[slot][beat]) begin
                 assert (!u_rob.free_q[desc_slot[slot][beat]]);
                 assert (g_owner_q[desc_slot[slot][beat]] == SlotW'(slot));
                 assert (g_index_q[desc_slot[slot][beat]] == g_beat_line_q[slot][beat]);
@@ -459,13 +479,14 @@ module kn_rob_formal #(
       for (int id = 0; id < 2; id++) begin
         assert (live_count[id] == g_created_q[id] - g_fin_q[id]);
         assert (open_q[id] == CountW'(live_count[id])
-                + CountW'(u_rob.r_valid_q && u_rob.r_last_q && (u_rob.r_id_q == 1'(id))));
+                + CountW'(u_rob.r_valid_q && u_rob.r_last_q && (r_gid_q == 1'(id))));
       end
 
       // Burst being allocated
+      assert (u_rob.busy_q == busy_q);
       if (busy_q) begin
         assert (g_live_q[u_rob.burst_q]);
-        assert (u_rob.id_q[u_rob.burst_q] == cur_id_q);
+        assert (g_id_q[u_rob.burst_q] == cur_id_q);
         assert (g_len_q[u_rob.burst_q] == cur_len_q);
         assert (g_err_q[u_rob.burst_q] == cur_err_q);
         assert (g_lines_m1_q[u_rob.burst_q] == cur_lines_m1_q);
@@ -487,23 +508,22 @@ module kn_rob_formal #(
       // Burst on the R channel
       if (u_rob.cur_valid_q) begin
         assert (g_live_q[u_rob.cur_slot_q]);
-        assert (!u_rob.wait_q[u_rob.cur_slot_q]);
-        assert (u_rob.complete_q[u_rob.cur_slot_q]);
+        assert (!u_rob.head_q[u_rob.cur_slot_q]);
         assert (!(busy_q && (u_rob.burst_q == u_rob.cur_slot_q)));
         assert (age(u_rob.cur_slot_q) == '0);
-        assert (u_rob.cur_id_q == u_rob.id_q[u_rob.cur_slot_q]);
         assert (u_rob.cur_err_q == g_err_q[u_rob.cur_slot_q]);
         assert (u_rob.cur_beat_q != '0);
         assert (u_rob.cur_beat_q <= 8'(g_len_q[u_rob.cur_slot_q]));
         assert (u_rob.desc_rd_raw == u_rob.u_desc_ram.array_q[u_rob.cur_slot_q]);
         for (int beat = 0; beat < 4; beat++) begin
-          if (8'(beat) < u_rob.cur_beat_q) begin
+          if ((8'(beat) < u_rob.cur_beat_q) && line_open[u_rob.cur_slot_q][beat]) begin
             assert (u_rob.present_q[desc_slot[u_rob.cur_slot_q][beat]]);
           end
         end
+        assert (r_gid_q == g_id_q[u_rob.cur_slot_q]);
+        assert (u_rob.rob_r_id_o == r_gid_q);
         if (u_rob.r_valid_q) begin
           assert (!u_rob.r_last_q);
-          assert (u_rob.r_id_q == u_rob.cur_id_q);
           assert (32'(r_beat_q) + 1 == 32'(u_rob.cur_beat_q));
           assert (r_tag_q == (w_armed_q && !w_fin_q && (w_slot_q == u_rob.cur_slot_q)));
         end
@@ -515,13 +535,19 @@ module kn_rob_formal #(
 
       // R output register
       if (u_rob.r_valid_q) begin
+        assert (u_rob.rob_r_id_o == r_gid_q);
         if (u_rob.r_zero_q) assert (!r_tag_q);
         if (!u_rob.r_zero_q && u_rob.r_bypass_q) assert (u_rob.bypass_data_q == r_tag_q);
-        if (!u_rob.r_zero_q && !u_rob.r_bypass_q) assert (u_rob.u_data_ram.rdata_q == r_tag_q);
+        if (!u_rob.r_zero_q && !u_rob.r_bypass_q) begin
+          assert (u_rob.u_data_ram.rdata_q == {kn_pkg::KN_RESP_OKAY, r_tag_q});
+        end
+        if (!u_rob.r_zero_q && u_rob.r_bypass_q) begin
+          assert (u_rob.bypass_resp_q == kn_pkg::KN_RESP_OKAY);
+        end
         if (r_tag_q) begin
           assert (w_armed_q && !w_done_q);
-          assert (u_rob.r_id_q == w_id_q);
-          assert (u_rob.r_resp_q == kn_pkg::KN_RESP_OKAY);
+          assert (r_gid_q == w_id_q);
+          assert (u_rob.rob_r_resp_o == kn_pkg::KN_RESP_OKAY);
           assert (r_beat_q == w_beat_q);
           assert (u_rob.r_last_q == (r_beat_q == w_len_q));
           assert (w_older_q == '0);
@@ -532,13 +558,13 @@ module kn_rob_formal #(
       // Watched burst
       if (w_armed_q && !w_fin_q) begin
         assert (g_live_q[w_slot_q]);
-        assert (u_rob.id_q[w_slot_q] == w_id_q);
+        assert (g_id_q[w_slot_q] == w_id_q);
         assert (g_len_q[w_slot_q] == w_len_q);
         assert (!g_err_q[w_slot_q]);
         assert (w_older_q == CountW'(older_live) + CountW'(u_rob.r_valid_q && u_rob.r_last_q
-                && !r_tag_q && (u_rob.r_id_q == w_id_q)));
-        if (u_rob.wait_q[w_slot_q]) assert (w_beat_q == '0);
-        if (u_rob.wait_q[w_slot_q] && u_rob.r_valid_q) assert (!r_tag_q);
+                && !r_tag_q && (r_gid_q == w_id_q)));
+        if (!current[w_slot_q]) assert (w_beat_q == '0);
+        if (!current[w_slot_q] && u_rob.r_valid_q) assert (!r_tag_q);
       end
       if (w_armed_q && w_fin_q && !w_done_q) begin
         assert (u_rob.r_valid_q && r_tag_q && u_rob.r_last_q);

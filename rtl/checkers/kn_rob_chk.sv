@@ -8,32 +8,32 @@ module kn_rob_chk #(
     localparam int unsigned SlotW = $clog2(DEPTH),
     localparam int unsigned SeqW  = SlotW + 1
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
-    input logic                                 create,
-    input logic [          SlotW-1:0]           alloc_slot,
-    input logic                                 alloc_valid,
-    input logic [           ID_W-1:0]           alloc_id,
-    input logic                                 start,
-    input logic                                 start_arb,
-    input logic [          SlotW-1:0]           start_slot,
-    input logic [          DEPTH-1:0]           eligible,
-    input logic [          DEPTH-1:0]           start_gnt,
-    input logic                                 bypass_ok,
-    input logic                                 start_bypass,
-    input logic                                 cur_valid_q,
-    input logic                                 buf_rob_valid_i,
-    input logic [          SlotW-1:0]           buf_rob_slot_i,
-    input logic [          DEPTH-1:0]           free_q,
-    input logic [          DEPTH-1:0]           present_q,
-    input logic [          DEPTH-1:0]           wait_q,
-    input logic [          DEPTH-1:0][ID_W-1:0] id_q,
-    input logic [$clog2(DEPTH+1)-1:0]           rsv_count_q,
-    input logic                                 rob_r_valid_o,
-    input logic                                 rob_r_ready_i,
-    input logic [           ID_W-1:0]           rob_r_id_o,
-    input logic [                1:0]           rob_r_resp_o,
-    input logic                                 rob_r_last_o
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       create,
+    input logic [          SlotW-1:0] alloc_slot,
+    input logic                       alloc_valid,
+    input logic [           ID_W-1:0] alloc_id,
+    input logic                       start,
+    input logic                       start_arb,
+    input logic [          SlotW-1:0] start_slot,
+    input logic [          DEPTH-1:0] eligible,
+    input logic [          DEPTH-1:0] start_gnt,
+    input logic                       bypass_ok,
+    input logic                       start_bypass,
+    input logic                       cur_valid_q,
+    input logic                       buf_rob_valid_i,
+    input logic [          SlotW-1:0] buf_rob_slot_i,
+    input logic [          DEPTH-1:0] free_q,
+    input logic [          DEPTH-1:0] present_q,
+    input logic [          DEPTH-1:0] head_q,
+    input logic [          DEPTH-1:0] fin_free,
+    input logic [$clog2(DEPTH+1)-1:0] rsv_count_q,
+    input logic                       rob_r_valid_o,
+    input logic                       rob_r_ready_i,
+    input logic [           ID_W-1:0] rob_r_id_o,
+    input logic [                1:0] rob_r_resp_o,
+    input logic                       rob_r_last_o
 );
 
   localparam int unsigned NumIds = 1 << ID_W;
@@ -54,10 +54,12 @@ module kn_rob_chk #(
   logic [NumIds-1:0][SeqW-1:0] created_q;
   logic [NumIds-1:0][SeqW-1:0] started_q;
   logic [DEPTH-1:0][SeqW-1:0] burst_seq_q;
+  logic [DEPTH-1:0][ID_W-1:0] burst_id_q;
   logic [ID_W-1:0] start_id;
+  logic [ID_W-1:0] r_expect_id_q;
   logic [$clog2(DEPTH+1)-1:0] free_count;
 
-  assign start_id = id_q[start_slot];
+  assign start_id = burst_id_q[start_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,7 +76,11 @@ module kn_rob_chk #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (create) burst_seq_q[alloc_slot] <= created_q[alloc_id];
+    if (create) begin
+      burst_seq_q[alloc_slot] <= created_q[alloc_id];
+      burst_id_q[alloc_slot]  <= alloc_id;
+    end
+    if (start) r_expect_id_q <= start_id;
   end
 
   always_comb begin
@@ -91,8 +97,8 @@ module kn_rob_chk #(
   else $error("ROB burst of ID %0h started out of order", start_id);
 
   a_start_once :
-  assert property (@(posedge clk_i) disable iff (check_off) start |-> wait_q[start_slot])
-  else $error("ROB burst started twice");
+  assert property (@(posedge clk_i) disable iff (check_off) start |-> head_q[start_slot])
+  else $error("ROB burst started twice or ahead of an older burst of its ID");
 
   a_start_eligible :
   assert property (@(posedge clk_i) disable iff (check_off)
@@ -117,11 +123,20 @@ module kn_rob_chk #(
       buf_rob_valid_i |-> !free_q[buf_rob_slot_i] && !present_q[buf_rob_slot_i])
   else $error("ROB slot %0d answered while free or already answered", buf_rob_slot_i);
 
+  a_free_once :
+  assert property (@(posedge clk_i) disable iff (check_off) (fin_free & free_q) == '0)
+  else $error("ROB slot freed twice");
+
   a_reserve_covered :
   assert property (@(posedge clk_i) disable iff (check_off) rsv_count_q <= free_count)
   else $error("ROB reservations exceed the free slots");
 
   // R channel
+  a_r_id :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      rob_r_valid_o |-> rob_r_id_o == r_expect_id_q)
+  else $error("R beat carries ID %0h, its burst has ID %0h", rob_r_id_o, r_expect_id_q);
+
   a_r_held :
   assert property (@(posedge clk_i) disable iff (check_off)
       rob_r_valid_o && !rob_r_ready_i |=> rob_r_valid_o && $stable(

@@ -1,13 +1,15 @@
 // Read reorder buffer of one port.
 //
 // Every line request owns a slot; a burst is named by the slot of its first
-// line, and bursts of one ARID form a linked list through next_q, so a burst
+// line, and bursts of one ARID form a linked list through link_q, so a burst
 // learns that its predecessor has left from a single head bit. A new burst
 // finds the youngest burst of its ID by comparing its ARID with the IDs of the
 // live tail bursts, so we keep no table indexed by ID. A burst starts when it
 // is at the head of its ID, complete and its first line is present, and then
 // owns the R channel until its last beat. A first line that arrives for a
-// burst that may start goes straight into the R output register.
+// burst that may start goes straight into the R output register. Line data and
+// line responses are read through RAMs, and a line's slot is freed as soon as
+// its last beat has left.
 module kn_rob
   import kn_pkg::*;
 #(
@@ -57,31 +59,36 @@ module kn_rob
 
   localparam int unsigned CountW = $clog2(DEPTH + 1);
 
+  localparam int unsigned LinkW = (ID_W > SlotW) ? ID_W : SlotW;
+  localparam int unsigned LineW = $bits(kn_resp_e) + DATA_W;
+
   typedef struct packed {
+    logic [ID_W-1:0]                    id;
     logic [LenW-1:0]                    len;
-    logic [LreqW-1:0]                   lines_m1;
     logic [KN_BEATS_MAX-1:0][SlotW-1:0] beat_slot;
   } desc_t;
 
   localparam int unsigned DescW = $bits(desc_t);
 
-  // Per-slot state. wait_q, complete_q, head_q, err_q, last0_q, id_q and the
-  // links are only meaningful on the first slot of a burst.
+  // Per-slot state. head_q, err_q, last0_q, is_tail_q and link_q are only
+  // meaningful on the first slot of a burst. head_q is set once every older
+  // burst of the ID has left and cleared when the burst starts. link_q holds
+  // the ARID while the burst is the tail of its ID, which is all the compare
+  // needs, and the slot of the next burst of the ID once that one is linked.
+  // The ARID for the R channel comes from the descriptor.
   logic     [       DEPTH-1:0]            free_q;
   logic     [       DEPTH-1:0]            present_q;
-  kn_resp_e [       DEPTH-1:0]            resp_q;
-  logic     [       DEPTH-1:0]            wait_q;
-  logic     [       DEPTH-1:0]            complete_q;
   logic     [       DEPTH-1:0]            head_q;
   logic     [       DEPTH-1:0]            err_q;
   logic     [       DEPTH-1:0]            last0_q;
-  logic     [       DEPTH-1:0]            has_next_q;
   logic     [       DEPTH-1:0]            is_tail_q;
-  logic     [       DEPTH-1:0][ ID_W-1:0] id_q;
-  logic     [       DEPTH-1:0][SlotW-1:0] next_q;
+  logic     [       DEPTH-1:0][LinkW-1:0] link_q;
+  logic     [       SlotW-1:0]            next_slot;
 
-  // Burst being allocated
+  // Burst being allocated; it is incomplete until its last line request
+  logic                                   busy_q;
   logic     [       SlotW-1:0]            burst_q;
+  logic     [       DEPTH-1:0]            incomplete;
   logic     [KN_BEATS_MAX-1:0][SlotW-1:0] line_slot_q;
   logic     [KN_BEATS_MAX-1:0][SlotW-1:0] line_slot;
   logic     [       SlotW-1:0]            alloc_slot;
@@ -95,14 +102,16 @@ module kn_rob
   logic                                   cur_valid_q;
   logic     [       SlotW-1:0]            cur_slot_q;
   logic     [        LenW-1:0]            cur_beat_q;
-  logic     [        ID_W-1:0]            cur_id_q;
   logic                                   cur_err_q;
   desc_t                                  desc_rd;
   logic     [       DescW-1:0]            desc_rd_raw;
   logic     [       SlotW-1:0]            cur_beat_slot;
+  logic     [       LreqW-1:0]            cur_next_beat;
+  logic     [       SlotW-1:0]            cur_next_slot;
   logic                                   cur_ready;
   logic                                   cur_issue;
   logic                                   cur_last;
+  logic                                   line_done;
 
   // Start of a burst
   logic                                   issue_en;
@@ -116,25 +125,26 @@ module kn_rob
   logic                                   start;
   logic     [       SlotW-1:0]            start_slot;
 
-  // Finish of a burst
+  // Finish of a burst, and of a later line of the current burst
   logic                                   fin_valid;
-  logic                                   fin_multi;
   logic     [       SlotW-1:0]            fin_slot;
   logic     [       DEPTH-1:0]            fin_first;
+  logic     [       DEPTH-1:0]            line_free;
   logic     [       DEPTH-1:0]            fin_free;
-  logic     [        RsvW-1:0]            fin_lines;
 
   logic     [      CountW-1:0]            rsv_count_q;
 
   // R output register
   logic                                   r_valid_q;
-  logic     [        ID_W-1:0]            r_id_q;
-  kn_resp_e                               r_resp_q;
   logic                                   r_last_q;
   logic                                   r_bypass_q;
   logic                                   r_zero_q;
+  kn_resp_e                               bypass_resp_q;
   logic     [      DATA_W-1:0]            bypass_data_q;
   logic     [      DATA_W-1:0]            ram_rdata;
+  logic     [             1:0]            ram_rresp;
+  logic     [       LineW-1:0]            ram_wdata;
+  logic     [       LineW-1:0]            ram_rline;
   logic                                   ram_re;
   logic     [       SlotW-1:0]            ram_raddr;
 
@@ -156,7 +166,7 @@ module kn_rob
   always_comb begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       tail_match[slot] = is_tail_q[slot] && !free_q[slot] && !fin_first[slot]
-          && (id_q[slot] == split_rob_alloc_id_i);
+          && (link_q[slot] == LinkW'(split_rob_alloc_id_i));
     end
   end
 
@@ -165,8 +175,8 @@ module kn_rob
   always_comb begin
     line_slot = line_slot_q;
     line_slot[split_rob_alloc_index_i] = alloc_slot;
+    desc_wr.id = split_rob_alloc_id_i;
     desc_wr.len = split_rob_alloc_len_i;
-    desc_wr.lines_m1 = split_rob_alloc_index_i;
     for (int unsigned beat = 0; beat < KN_BEATS_MAX; beat++) begin
       if (LenW'(beat) <= split_rob_alloc_len_i) begin
         desc_wr.beat_slot[beat] = line_slot[split_rob_alloc_beat_line_i[beat]];
@@ -178,17 +188,24 @@ module kn_rob
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      busy_q <= 1'b0;
       burst_q <= '0;
       line_slot_q <= '0;
     end else if (split_rob_alloc_valid_i) begin
+      busy_q <= !split_rob_alloc_last_i;
       burst_q <= burst_slot;
       line_slot_q <= line_slot;
     end
   end
 
+  always_comb begin
+    incomplete = '0;
+    incomplete[burst_q] = busy_q;
+  end
+
   // Eligible bursts
   assign issue_en = !r_valid_q || rob_r_ready_i;
-  assign eligible = wait_q & complete_q & head_q & present_q;
+  assign eligible = head_q & present_q & ~incomplete;
 
   kn_rr_arb #(
       .N(DEPTH)
@@ -207,8 +224,8 @@ module kn_rob
     end
   end
 
-  assign bypass_ok = buf_rob_valid_i && wait_q[buf_rob_slot_i] && complete_q[buf_rob_slot_i]
-      && head_q[buf_rob_slot_i];
+  assign bypass_ok = buf_rob_valid_i && head_q[buf_rob_slot_i]
+      && !(busy_q && (burst_q == buf_rob_slot_i));
   assign start_idle = !cur_valid_q && issue_en;
   assign start_arb = start_idle && (eligible != '0);
   assign start_bypass = start_idle && (eligible == '0) && bypass_ok;
@@ -218,57 +235,55 @@ module kn_rob
   // Later beats of the current burst
   assign desc_rd = desc_t'(desc_rd_raw);
   assign cur_beat_slot = cur_err_q ? cur_slot_q : desc_rd.beat_slot[cur_beat_q[LreqW-1:0]];
+  assign cur_next_beat = cur_beat_q[LreqW-1:0] + 1'b1;
+  assign cur_next_slot = desc_rd.beat_slot[cur_next_beat];
   assign cur_ready = cur_err_q || present_q[cur_beat_slot];
   assign cur_issue = cur_valid_q && issue_en && cur_ready;
   assign cur_last = (cur_beat_q == desc_rd.len);
 
+  // A later line's slot is free once its last beat leaves; the first slot
+  // carries the burst and stays until the burst finishes
+  assign line_done = cur_issue && !cur_err_q && (cur_beat_slot != cur_slot_q)
+      && (cur_last || (cur_next_slot != cur_beat_slot));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= 1'b0;
-      cur_slot_q <= '0;
-      cur_beat_q <= '0;
-      cur_id_q <= '0;
-      cur_err_q <= 1'b0;
+      cur_slot_q  <= '0;
+      cur_beat_q  <= '0;
+      cur_err_q   <= 1'b0;
     end else if (start && !last0_q[start_slot]) begin
       cur_valid_q <= 1'b1;
-      cur_slot_q <= start_slot;
-      cur_beat_q <= LenW'(1);
-      cur_id_q <= id_q[start_slot];
-      cur_err_q <= err_q[start_slot];
+      cur_slot_q  <= start_slot;
+      cur_beat_q  <= LenW'(1);
+      cur_err_q   <= err_q[start_slot];
     end else if (cur_issue) begin
       cur_valid_q <= !cur_last;
       cur_beat_q  <= cur_beat_q + 1'b1;
     end
   end
 
-  // Finish: free the slots and pass the head to the next burst of the ID
+  // Finish: free the first slot and pass the head to the next burst of the ID
   assign fin_valid = (start && last0_q[start_slot]) || (cur_issue && cur_last);
-  assign fin_multi = !start;
   assign fin_slot  = start ? start_slot : cur_slot_q;
+  assign next_slot = SlotW'(link_q[fin_slot]);
 
   always_comb begin
     fin_first = '0;
-    fin_free  = '0;
-    fin_lines = RsvW'(1);
-    if (fin_valid) begin
-      fin_first[fin_slot] = 1'b1;
-      fin_free[fin_slot]  = 1'b1;
-      if (fin_multi) begin
-        for (int unsigned beat = 0; beat < KN_BEATS_MAX; beat++) begin
-          fin_free[desc_rd.beat_slot[beat]] = 1'b1;
-        end
-        fin_lines = RsvW'(desc_rd.lines_m1) + RsvW'(1);
-      end
-    end
+    line_free = '0;
+    fin_first[fin_slot] = fin_valid;
+    line_free[cur_beat_slot] = line_done;
   end
+
+  assign fin_free = fin_first | line_free;
 
   // Reservation count
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsv_count_q <= CountW'(DEPTH);
-    end else if (split_rob_rsv_valid_i || fin_valid) begin
+    end else if (split_rob_rsv_valid_i || fin_valid || line_done) begin
       rsv_count_q <= rsv_count_q - (split_rob_rsv_valid_i ? CountW'(split_rob_rsv_lines_i) : '0)
-          + (fin_valid ? CountW'(fin_lines) : '0);
+          + CountW'(fin_valid) + CountW'(line_done);
     end
   end
 
@@ -279,10 +294,7 @@ module kn_rob
     if (!rst_ni) begin
       free_q <= '1;
       present_q <= '0;
-      wait_q <= '0;
-      complete_q <= '0;
       head_q <= '0;
-      has_next_q <= '0;
       is_tail_q <= '0;
     end else begin
       free_q <= free_q | fin_free;
@@ -296,26 +308,19 @@ module kn_rob
       end
 
       if (start) begin
-        wait_q[start_slot] <= 1'b0;
+        head_q[start_slot] <= 1'b0;
       end
-      if (fin_valid && has_next_q[fin_slot]) begin
-        head_q[next_q[fin_slot]] <= 1'b1;
+      if (fin_valid && !is_tail_q[fin_slot]) begin
+        head_q[next_slot] <= 1'b1;
       end
 
       if (create) begin
-        wait_q[alloc_slot] <= 1'b1;
-        complete_q[alloc_slot] <= 1'b0;
         head_q[alloc_slot] <= !pred_live;
-        has_next_q[alloc_slot] <= 1'b0;
       end
       for (int unsigned slot = 0; slot < DEPTH; slot++) begin
         if (create && tail_match[slot]) begin
-          has_next_q[slot] <= 1'b1;
-          is_tail_q[slot]  <= 1'b0;
+          is_tail_q[slot] <= 1'b0;
         end
-      end
-      if (split_rob_alloc_valid_i && split_rob_alloc_last_i) begin
-        complete_q[burst_slot] <= 1'b1;
       end
     end
   end
@@ -323,20 +328,14 @@ module kn_rob
   // Slot payload
   always_ff @(posedge clk_i) begin
     if (create) begin
-      id_q[alloc_slot] <= split_rob_alloc_id_i;
-      err_q[alloc_slot] <= split_rob_alloc_err_i;
+      link_q[alloc_slot]  <= LinkW'(split_rob_alloc_id_i);
+      err_q[alloc_slot]   <= split_rob_alloc_err_i;
       last0_q[alloc_slot] <= (split_rob_alloc_len_i == '0);
     end
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
       if (create && tail_match[slot]) begin
-        next_q[slot] <= alloc_slot;
+        link_q[slot] <= LinkW'(alloc_slot);
       end
-    end
-    if (split_rob_alloc_valid_i && split_rob_alloc_err_i) begin
-      resp_q[alloc_slot] <= KN_RESP_SLVERR;
-    end
-    if (buf_rob_valid_i) begin
-      resp_q[buf_rob_slot_i] <= buf_rob_resp_i;
     end
   end
 
@@ -355,62 +354,63 @@ module kn_rob
       .rdata_o   (desc_rd_raw)
   );
 
-  // Line data. The RAM read register is the R data register: a slot is read
-  // only when its beat is issued, and the read output holds until the next
-  // read.
+  // Lines with their responses. The RAM read register is the R data and RRESP
+  // register: a slot is read only when its beat is issued, and the read output
+  // holds until the next read.
   assign ram_re = start_arb || (cur_issue && !cur_err_q);
   assign ram_raddr = start_arb ? gnt_slot : cur_beat_slot;
+  assign ram_wdata = {buf_rob_resp_i, buf_rob_data_i};
+  assign {ram_rresp, ram_rdata} = ram_rline;
 
   kn_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(DATA_W)
+      .WIDTH(LineW)
   ) u_data_ram (
       .clk_i     (clk_i),
       .pwr_down_i(1'b0),
       .we_i      (buf_rob_valid_i),
       .waddr_i   (buf_rob_slot_i),
-      .wdata_i   (buf_rob_data_i),
+      .wdata_i   (ram_wdata),
       .re_i      (ram_re),
       .raddr_i   (ram_raddr),
-      .rdata_o   (ram_rdata)
+      .rdata_o   (ram_rline)
   );
 
-  // R output register
+  // R output register. A burst answered at the port returns zero data with
+  // SLVERR on every beat.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_id_q <= '0;
-      r_resp_q <= KN_RESP_OKAY;
-      r_last_q <= 1'b0;
+      r_valid_q  <= 1'b0;
+      r_last_q   <= 1'b0;
       r_bypass_q <= 1'b0;
-      r_zero_q <= 1'b0;
+      r_zero_q   <= 1'b0;
     end else if (issue_en) begin
       r_valid_q <= start || cur_issue;
       if (start) begin
-        r_id_q <= id_q[start_slot];
-        r_resp_q <= start_bypass ? buf_rob_resp_i : resp_q[start_slot];
-        r_last_q <= last0_q[start_slot];
+        r_last_q   <= last0_q[start_slot];
         r_bypass_q <= start_bypass;
-        r_zero_q <= err_q[start_slot];
+        r_zero_q   <= err_q[start_slot];
       end else if (cur_issue) begin
-        r_id_q <= cur_id_q;
-        r_resp_q <= resp_q[cur_beat_slot];
-        r_last_q <= cur_last;
+        r_last_q   <= cur_last;
         r_bypass_q <= 1'b0;
-        r_zero_q <= cur_err_q;
+        r_zero_q   <= cur_err_q;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_bypass) begin
+      bypass_resp_q <= buf_rob_resp_i;
       bypass_data_q <= buf_rob_data_i;
     end
   end
 
   assign rob_r_valid_o = r_valid_q;
-  assign rob_r_id_o = r_id_q;
-  assign rob_r_resp_o = r_resp_q;
+  // The beat in the R register always belongs to the burst that started last,
+  // whose descriptor the RAM output still holds
+  assign rob_r_id_o = desc_rd.id;
+  assign rob_r_resp_o = r_zero_q ? KN_RESP_SLVERR
+      : (r_bypass_q ? bypass_resp_q : kn_resp_e'(ram_rresp));
   assign rob_r_last_o = r_last_q;
   assign rob_r_data_o = r_zero_q ? '0 : (r_bypass_q ? bypass_data_q : ram_rdata);
 

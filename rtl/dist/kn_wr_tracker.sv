@@ -48,7 +48,6 @@ module kn_wr_tracker
   logic     [     DEPTH-1:0]             head_q;
   logic     [     DEPTH-1:0]             wdone_q;
   logic     [     DEPTH-1:0]             atomic_q;
-  logic     [     DEPTH-1:0]             has_next_q;
   logic     [     DEPTH-1:0]             is_tail_q;
   logic     [     DEPTH-1:0][LinesW-1:0] pending_q;
   kn_resp_e [     DEPTH-1:0]             resp_q;
@@ -124,34 +123,33 @@ module kn_wr_tracker
       used_q <= '0;
       head_q <= '0;
       wdone_q <= '0;
-      has_next_q <= '0;
       is_tail_q <= '0;
       pending_q <= '0;
     end else begin
       if (start) begin
         used_q[start_idx] <= 1'b0;
-        if (has_next_q[start_idx]) begin
+        if (!is_tail_q[start_idx]) begin
           head_q[next_q[start_idx]] <= 1'b1;
         end
       end
       if (split_trk_wdone_valid_i) begin
         wdone_q[split_trk_wdone_idx_i] <= 1'b1;
       end
-      if (buf_trk_valid_i) begin
-        pending_q[buf_trk_idx_i] <= pending_q[buf_trk_idx_i] - 1'b1;
+      for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+        if (buf_trk_valid_i && (buf_trk_idx_i == IdxW'(idx))) begin
+          pending_q[idx] <= pending_q[idx] - 1'b1;
+        end
       end
       if (split_trk_alloc_valid_i) begin
         used_q[free_idx] <= 1'b1;
         head_q[free_idx] <= !pred_live;
         wdone_q[free_idx] <= 1'b0;
-        has_next_q[free_idx] <= 1'b0;
         is_tail_q[free_idx] <= 1'b1;
         pending_q[free_idx] <= split_trk_alloc_lines_i;
       end
       for (int unsigned idx = 0; idx < DEPTH; idx++) begin
         if (split_trk_alloc_valid_i && tail_match[idx]) begin
-          has_next_q[idx] <= 1'b1;
-          is_tail_q[idx]  <= 1'b0;
+          is_tail_q[idx] <= 1'b0;
         end
       end
     end
@@ -171,8 +169,10 @@ module kn_wr_tracker
     if (split_trk_alloc_valid_i) begin
       resp_q[free_idx] <= split_trk_alloc_resp_i;
     end
-    if (buf_trk_valid_i && (buf_trk_resp_i > resp_q[buf_trk_idx_i])) begin
-      resp_q[buf_trk_idx_i] <= buf_trk_resp_i;
+    for (int unsigned idx = 0; idx < DEPTH; idx++) begin
+      if (buf_trk_valid_i && (buf_trk_idx_i == IdxW'(idx)) && (buf_trk_resp_i > resp_q[idx])) begin
+        resp_q[idx] <= buf_trk_resp_i;
+      end
     end
   end
 
