@@ -27,18 +27,17 @@ package kn_dist_pkg;
 
   // Accepted read burst
   typedef struct packed {
-    logic [KN_ID_W-1:0]                      id;
-    logic [KN_LINE_W-1:0]                    line;
-    logic [KN_LEN_W-1:0]                     len;
-    logic                                    err;
-    logic                                    excl;
-    logic                                    wrap;
-    logic [KN_LREQ_W-1:0]                    lines_m1;
-    logic [KN_BEATS_MAX-1:0][KN_LREQ_W-1:0]  run_line;
-    logic [KN_BEATS_MAX-1:0][KN_LREQ_W-1:0]  beat_line;
-    logic [KN_BEATS_MAX-1:0][KN_SLICE_W-1:0] line_slice;
-    logic [KN_PART_W-1:0]                    part;
-    kn_hint_e                                hint;
+    logic [KN_ID_W-1:0]                     id;
+    logic [KN_LINE_W-1:0]                   line;
+    logic [KN_LEN_W-1:0]                    len;
+    logic                                   err;
+    logic                                   excl;
+    logic                                   wrap;
+    logic [KN_LREQ_W-1:0]                   lines_m1;
+    logic [KN_BEATS_MAX-1:0][KN_LREQ_W-1:0] run_line;
+    logic [KN_BEATS_MAX-1:0][KN_LREQ_W-1:0] beat_line;
+    logic [KN_PART_W-1:0]                   part;
+    kn_hint_e                               hint;
   } kn_dist_rd_burst_t;
 
   // Accepted write burst. local_ok bursts are answered OKAY at the port.
@@ -58,7 +57,6 @@ package kn_dist_pkg;
     logic [KN_BEATS_MAX-1:0][KN_LANE_W-1:0]     beat_lo;
     logic [KN_BEATS_MAX-1:0][KN_LANE_END_W-1:0] beat_hi;
     logic [KN_BEATS_MAX-1:0]                    beat_end;
-    logic [KN_BEATS_MAX-1:0][KN_SLICE_W-1:0]    line_slice;
     logic [KN_PART_W-1:0]                       part;
     kn_hint_e                                   hint;
     logic                                       stash;

@@ -90,14 +90,6 @@ module kn_dist_rd_split
     ar_burst.beat_line = ar_geom.beat_line;
     ar_burst.part = ar_user_i[KN_USER_PART_LSB+:KN_PART_W];
     ar_burst.hint = kn_hint_e'(ar_user_i[KN_USER_HINT_LSB+:2]);
-    for (int unsigned index = 0; index < KN_BEATS_MAX; index++) begin
-      ar_burst.line_slice[index] = kn_slice_hash(
-        kn_dist_line_addr(
-          ar_burst.line, ar_geom.wrap, ar_geom.run_line[index], KN_LREQ_W'(index)
-        ),
-        SliceW
-      );
-    end
   end
 
   // Accept while the queue has room and four slots are unreserved
@@ -123,9 +115,10 @@ module kn_dist_rd_split
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Split
+  // Split. The slice is hashed from the line address the header carries, so
+  // the queue holds no slice per line.
   assign line = kn_dist_line_addr(head.line, head.wrap, head.run_line[index_q], index_q);
-  assign slice_sel = SelW'(head.line_slice[index_q]);
+  assign slice_sel = SelW'(kn_slice_hash(line, SliceW));
 
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar slice_index = 0; slice_index < NUM_SLICES; slice_index++) begin : g_credit

@@ -122,14 +122,6 @@ module kn_dist_wr_split
     aw_burst.part = aw_user_i[KN_USER_PART_LSB+:KN_PART_W];
     aw_burst.hint = kn_hint_e'(aw_user_i[KN_USER_HINT_LSB+:2]);
     aw_burst.stash = IO_PORT && aw_user_i[KN_USER_STASH_BIT] && !aw_atomic;
-    for (int unsigned index = 0; index < KN_BEATS_MAX; index++) begin
-      aw_burst.line_slice[index] = kn_slice_hash(
-        kn_dist_line_addr(
-          aw_burst.line, aw_geom.wrap, aw_geom.run_line[index], KN_LREQ_W'(index)
-        ),
-        SliceW
-      );
-    end
   end
 
   // Accept while the queue has room and a tracker entry is free
@@ -164,7 +156,7 @@ module kn_dist_wr_split
   assign beat = beat_q[KN_LREQ_W-1:0];
   assign beat_line = head.beat_line[beat];
   assign line = kn_dist_line_addr(head.line, head.wrap, head.run_line[beat_line], beat_line);
-  assign slice_sel = SelW'(head.line_slice[beat_line]);
+  assign slice_sel = SelW'(kn_slice_hash(line, SliceW));
   assign head_local = head.err || head.local_ok;
   assign beat_ends = head.beat_end[beat];
   assign beat_last = (beat_q == head.len);
