@@ -12,6 +12,9 @@ module kn_rob_chk #(
     input logic                       rst_ni,
     input logic                       create,
     input logic [          SlotW-1:0] alloc_slot,
+    input logic [          SlotW-1:0] burst_slot,
+    input logic                       fin_valid,
+    input logic [          SlotW-1:0] fin_slot,
     input logic                       alloc_valid,
     input logic [           ID_W-1:0] alloc_id,
     input logic                       start,
@@ -56,6 +59,8 @@ module kn_rob_chk #(
   logic [DEPTH-1:0][SeqW-1:0] burst_seq_q;
   logic [DEPTH-1:0][ID_W-1:0] burst_id_q;
   logic [ID_W-1:0] start_id;
+  logic [DEPTH-1:0][SlotW-1:0] owner_q;
+  logic [DEPTH-1:0] left_behind;
   logic [ID_W-1:0] r_expect_id_q;
   logic [$clog2(DEPTH+1)-1:0] free_count;
 
@@ -81,6 +86,14 @@ module kn_rob_chk #(
       burst_id_q[alloc_slot]  <= alloc_id;
     end
     if (start) r_expect_id_q <= start_id;
+    if (alloc_valid) owner_q[alloc_slot] <= burst_slot;
+  end
+
+  // Slots of the finishing burst that stay in use after this cycle
+  always_comb begin
+    for (int unsigned slot = 0; slot < DEPTH; slot++) begin
+      left_behind[slot] = !free_q[slot] && !fin_free[slot] && (owner_q[slot] == fin_slot);
+    end
   end
 
   always_comb begin
@@ -126,6 +139,10 @@ module kn_rob_chk #(
   a_free_once :
   assert property (@(posedge clk_i) disable iff (check_off) (fin_free & free_q) == '0)
   else $error("ROB slot freed twice");
+
+  a_fin_frees_all :
+  assert property (@(posedge clk_i) disable iff (check_off) fin_valid |-> left_behind == '0)
+  else $error("ROB burst in slot %0d finished with slots still held", fin_slot);
 
   a_reserve_covered :
   assert property (@(posedge clk_i) disable iff (check_off) rsv_count_q <= free_count)
