@@ -40,17 +40,19 @@ The line address PA[47:6] is split three ways. The slice index is an XOR fold of
 Distribution
 ============
 
-``kn_dist`` holds one front end per request port and the two networks. A front end accepts at most one AR and one AW per cycle. It checks the burst shape and answers the illegal ones itself (FIXED, the reserved burst type 3, more than four beats, AxSIZE above 6, a WRAP of three beats or unaligned, and malformed atomics), so no slice ever sees them. An exclusive write whose bytes span two lines is also answered at the port, with OKAY, and nothing is sent, while such a read is sent as a normal read. A served burst is cut into line requests, one for each run of beats in one line, and each line request is hashed to its slice and sent as one flit.
+``kn_dist`` holds one front end per request port and the two networks. A front end accepts at most one AR and one AW per cycle. It checks the burst shape and answers the illegal ones itself (FIXED, the reserved burst type 3, more than four beats, AxSIZE above 6, a WRAP of three beats or unaligned, and malformed atomics), so no slice ever sees them. An exclusive write whose bytes span two lines is also answered at the port, with OKAY, and nothing is sent, while such a read is sent as a normal read. A served burst is cut into line requests, one for each run of beats in one line, and each line request is hashed to its slice and sent as one flit. The slice is hashed from the line address of the header as the line request is sent, so the burst queue holds no slice numbers.
 
 Each front end has a 128-slot read reorder buffer (ROB) and a 64-entry write-response tracker. A read burst reserves one ROB slot per line request when its AR is accepted. The AR is accepted only while at least 4 slots are unreserved, the most that one burst can need, so even a one-line burst waits while 1 to 3 are free. A write burst reserves one tracker entry when its AW is accepted, and the AW waits while no entry is free. W beats are taken only for the oldest accepted AW of the port, which keeps the write data path in AW order.
 
 The front end delimits a write burst by AWLEN and does not use WLAST. The bound checker ``kn_dist_chk`` compares the two. Strobes outside a beat's active lanes are dropped before the flit is built, and an atomic's strobes are replaced by its operand lanes. The stash bit of a flit is set only for a plain write (not an atomic) from an I/O port.
 
-Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Its beats then go out back to back, built from the slot of the line that holds each beat, and no other burst starts until its last beat has left. With no backlog, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path. A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement. The tracker entry is freed when its B enters the B output register, so it can be reused before BREADY.
+Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Its beats then go out back to back, built from the slot of the line that holds each beat, and no other burst starts until its last beat has left. A line's slot is freed, and its reservation returned, as soon as the last beat taken from that line has been issued. The first slot carries the burst itself and is freed with the last beat, so a four-beat INCR burst of 64-byte beats frees its second, third and fourth slots with beats 1, 2 and 3 and its first slot with beat 3 as well. With no backlog, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path. A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement. The tracker entry is freed when its B enters the B output register, so it can be reused before BREADY.
 
-The bursts of one ID are chained in arrival order, in the ROB as in the tracker. Each burst keeps its ID, a link to the next burst of its ID and a head bit that is set once every older burst of the ID has left, so the R and B selection only looks at head bits. A new burst finds the youngest live burst of its ID by comparing its ID with the IDs of all live bursts marked as tails (128 compares in the ROB, 64 in the tracker) and links behind it. We use the compare rather than a table indexed by ID because such a table needs 256 entries for the 8-bit IDs and a 256-way read and write decoder, while the compare reuses the IDs that the slots hold anyway. A tail that leaves in the same cycle is not linked to, and the new burst is then at the head of its ID at once.
+The bursts of one ID are chained in arrival order, in the ROB as in the tracker. Each burst has a head bit that is set once every older burst of the ID has left, so the R and B selection only looks at head bits. A new burst finds the youngest live burst of its ID (the tail) by comparing its ID with the IDs of all live tails (128 compares in the ROB, 64 in the tracker) and links behind it. We use the compare rather than a table indexed by ID because such a table needs 256 entries for the 8-bit IDs and a 256-way read and write decoder, while the compare reuses the IDs that the slots hold anyway. A tail that leaves in the same cycle is not linked to, and the new burst is then at the head of its ID at once.
 
-The ROB line data (128 x 512 bits) and the burst descriptors (128 x 38 bits, the beat length and the slot of each beat, written with the last line request and read when the burst starts) are 1R1W RAMs. The atomic results of the tracker (64 x 64 bits) are a 1R1W RAM too, written by the acknowledgement and read when the B is selected. At 4,096 bits it exactly fills one fakeregfile macro, which the ASAP7 RAM wrapper uses from that size on. The other per-slot tables stay in flops because they are read in the cycle they are needed. The IDs (128 x 8 bits) feed the tail compare, and the links (128 x 7 bits) are read when a burst finishes so that the next burst of the ID gets its head bit at once. A RAM read there would leave a one-cycle gap between two bursts of one ID, which halves a stream of single-line reads on one ID.
+In the ROB one 8-bit field per burst holds the ARID while the burst is a tail and the slot of the next burst once one has linked behind it. Only tails take part in the compare, so the ID is not needed there after the link, and the R channel takes the ARID from the burst's descriptor. The head bit is cleared when the burst starts, which also marks it as started. A burst is incomplete only while its line requests are still being given slots, and at most one burst is, so the ROB holds that burst's slot rather than a flag per slot. The tracker keeps the AWID and the link in separate fields, because a B needs the AWID of a burst that already has a successor. A line acknowledgement updates the line count and the worst response of its tracker entry with logic local to each entry, which is smaller than reading the entry by index and writing it back.
+
+The ROB lines are a 1R1W RAM of 128 x 514 bits, the line data with its RRESP, written when the line arrives and read when a beat from it is issued. Its read register is the R data and RRESP register, and a line that goes through the bypass takes its data and RRESP from a register of its own. The burst descriptors (128 x 44 bits: the ARID, the beat length and the slot of each beat, written with the last line request and read when the burst starts) are a second 1R1W RAM. The atomic results of the tracker (64 x 64 bits) are a 1R1W RAM too, written by the acknowledgement and read when the B is selected. At 4,096 bits it exactly fills one fakeregfile macro, which the ASAP7 RAM wrapper uses from that size on. The other per-slot tables stay in flops because they are read in the cycle they are needed. The ROB's ID-or-link fields (128 x 8 bits) feed the tail compare and are read when a burst finishes, so that the next burst of the ID gets its head bit at once. A RAM read there would leave a one-cycle gap between two bursts of one ID, which halves a stream of single-line reads on one ID.
 
 Networks and credits
 ====================
@@ -335,8 +337,11 @@ RAMs
    * - data bank
      - 4 x (8,192 x 576), layout 4 x (1,024 x 576)
      - 1RW
-   * - ROB (per port)
-     - 128 x 512
+   * - ROB lines with RRESP (per port)
+     - 128 x 514
+     - 1R1W
+   * - ROB burst descriptors (per port)
+     - 128 x 44
      - 1R1W
    * - response buffers (``kn_dist``, per slice)
      - 4 x ports x 521 for read lines, 4 x ports x 72 for acknowledgements

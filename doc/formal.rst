@@ -154,11 +154,11 @@ Read reorder buffer
 Two tasks prove this without a bound. ``prove`` runs abc pdr at two slots with single-line bursts and needs no help. ``prove4`` runs at four slots with bursts of one or two line requests. The harness accepts a burst only while as many slots are free as the longest burst can take, as ``kn_dist_rd_split`` does, so two-line bursts at four slots let three bursts be live at once, while four-line bursts would admit only one and leave nothing to order. At this size pdr does not converge in reasonable time. For that task the harness (with ``KN_INVARIANTS``) keeps ghost state and asserts invariants strong enough that the properties are 1-inductive, and smtbmc proves base case and step. The ghost state holds, for every slot, the burst it belongs to and its line index, and for every live burst its shape and its sequence number within its ID. The invariants say:
 
 * every allocated slot belongs to a live burst, the line indices of a burst are distinct and within its line count, and the free slots minus the lines still to allocate equal the reservation count;
-* a slot is present exactly when it has been answered, an answered slot of a burst without error holds its watch bit in the data RAM and OKAY as its response, and the watch bit of a slot is set exactly when it belongs to the live watched burst;
-* the sequence numbers of the live bursts of an ID are distinct and lie between the finished and created counts, the tail bit marks the youngest, each burst that is not the tail links to the burst with the next sequence number, and a burst with its head bit set is the oldest;
-* a complete burst's descriptor holds its beat count and, for each beat, a slot of the burst with the beat's line index, while the burst being allocated is not complete and its earlier slots sit in the split's line register;
-* the burst on the R channel is the oldest of its ID, is complete, has every beat slot before the current beat answered, and its descriptor is the one in the read register;
-* the R output register holds a beat of the current burst, or the last beat of a finished one, and its data, response, beat number and RLAST agree with the watched burst's counters, and the count of older bursts that the watch keeps equals the live older bursts of its ID plus a last beat still waiting in the R register.
+* a slot is present exactly when it has been answered, an answered slot of a burst without error holds its watch bit and OKAY in the line RAM, and the watch bit of a slot is set exactly when it belongs to the live watched burst;
+* the sequence numbers of the live bursts of an ID are distinct and lie between the finished and created counts, the tail bit marks the youngest, whose ID-or-link field holds its ID, each burst that is not the tail links to the burst with the next sequence number, a burst with its head bit set is the oldest and has not started, and the oldest burst that has not started has its head bit set;
+* a complete burst's descriptor holds its ID, its beat count and, for each beat whose line still has beats to send, a slot of the burst with the beat's line index, while the burst being allocated is the one the ROB holds as incomplete and its earlier slots sit in the split's line register;
+* the burst on the R channel is the oldest of its ID, is complete, has its head bit clear, holds no slot of a line whose beats have all left, has every slot it still holds for a beat before the current one answered, and its descriptor is the one in the read register;
+* the R output register holds a beat of the current burst, or the last beat of a finished one, and its ID (from the descriptor read register), data, response, beat number and RLAST agree with the watched burst's counters, and the count of older bursts that the watch keeps equals the live older bursts of its ID plus a last beat still waiting in the R register.
 
 Two IDs are enough for the order argument, since the bursts of other IDs only compete for slots and the R channel, which a second ID already does. Data beyond the watched bit and the response network are left out.
 

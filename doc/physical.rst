@@ -283,10 +283,10 @@ macros.
      - 567
      - ``make synth UNIT=kn_dist SIZE=layout``, not rerun since the ROB and tracker dropped their ID-indexed tail tables, nor since the response buffers moved into ``kn_dist_rsp``
    * - ``kn_dist_port`` (one port)
-     - 42,547 (10)
-     - 8,760
-     - 266
-     - 719
+     - 36,126 (11)
+     - 7,985
+     - 337
+     - 589
      - ``make synth UNIT=kn_dist_port SIZE=layout``
    * - ``kn_dist_rsp`` (read-line lane)
      - 8,525 (18)
@@ -327,7 +327,7 @@ macros.
      - 8,935
      - 247
      - 666
-     - ``make synth UNIT=kn_dist_port SIZE=full``
+     - ``make synth UNIT=kn_dist_port SIZE=full``, not rerun since the reorder buffer, write tracker and splits were reduced
 
 At the full size the worst path of ``kn_csr`` is the error-log arbitration
 over sixteen slices, from ``slice_csr_err_valid_i[12]`` to
@@ -521,23 +521,23 @@ capturing flop (or output port). Ports carry the 705 ps budget of the SDC.
      - ``mem_tagpipe_trk_hit_t2_o``
      - the same compare into the tracked-line hit
    * - ``kn_dist_port``
-     - 266
+     - 337
      - 29
-     - ``rsp_port_rdata_i[515]``
+     - ``rsp_port_rdata_i[516]``
      - ``u_rob.head_q``
      - slot of an arriving line through the bypass check, the start of its burst and the finishing burst's link into the head bit of the next burst of the ID
    * - ``kn_dist_port``
-     - 454
-     - 26
-     - ``rsp_port_rdata_i[515]``
-     - ``u_rob.is_tail_q``
-     - the same start into the tail flags of a burst allocated in that cycle
+     - 392
+     - 25
+     - ``u_wr_split.u_queue.read_index_q``
+     - ``s_axi_wready_o``
+     - head of the AW queue through the line address, the slice hash and the credit check into WREADY
    * - ``kn_dist_port``
-     - 477
+     - 491
      - 26
-     - ``rsp_port_rdata_i[515]``
-     - ``u_rob.next_q``
-     - the same start into the link of that burst
+     - ``rsp_port_rdata_i[516]``
+     - ``u_rob.link_q``
+     - the same start as the first row into the ID-or-link field of a burst allocated in that cycle
    * - ``kn_dist_rsp``
      - 675
      - 8
@@ -584,9 +584,10 @@ peak of 1.1 GB on a loaded machine.
 
 Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
 ``kn_dist_rsp`` are under the 40,000-cell layout limit, and ``kn_ingress`` and
-``kn_dist_rsp`` have not been laid out yet. ``kn_dist_port`` is 2,547 cells
-over it. The other units are refused by ``make pnr`` until they are split or
-reduced. The
+``kn_dist_rsp`` have not been laid out yet. ``kn_dist_port`` came under it
+at 36,126 cells, in a run of 55 minutes with a peak of 0.5 GB on a machine
+loaded about three times over, and has not been laid out yet. The other
+units are refused by ``make pnr`` until they are split or reduced. The
 largest contributors are flop tables that could be RAMs or could be shared:
 
 .. list-table::
@@ -595,9 +596,6 @@ largest contributors are flop tables that could be RAMs or could be shared:
    * - unit
      - cells
      - largest contributors
-   * - ``kn_dist_port``
-     - 42,547
-     - the reorder buffer without its RAMs, its largest part: the per-slot flags, IDs (1,024 flops) and links (896 flops), the 128 ID compares of the tail search, the 128-way start arbiter and the reads of the slot tables by slot number. Then the write tracker with the same structure at 64 entries, and the two splits. The response buffers are no longer in the port.
    * - ``kn_data``
      - 225,345
      - four banks of 26,484 cells each (the read multiplexer over the 16 way RAMs, the 8-entry queue with its row searches and the 576-bit command register), the fill merge (32,383, with its 2,408 line slot flops), the line response FIFO (29,402 for 8 x 521 bits and the output register), the bank port with its three row encoders (16,997), the read stage with the decoder (11,223) and the ALU of the modify stage (6,062)
