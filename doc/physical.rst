@@ -323,11 +323,11 @@ macros.
      - 1,071
      - ``make synth UNIT=kn_dist_rsp SIZE=full``
    * - ``kn_dist_port`` (one port)
-     - 43,983 (10)
-     - 8,935
-     - 247
-     - 666
-     - ``make synth UNIT=kn_dist_port SIZE=full``, not rerun since the reorder buffer, write tracker and splits were reduced
+     - 37,265 (11)
+     - 8,138
+     - 275
+     - 570
+     - ``make synth UNIT=kn_dist_port SIZE=full``
 
 At the full size the worst path of ``kn_csr`` is the error-log arbitration
 over sixteen slices, from ``slice_csr_err_valid_i[12]`` to
@@ -346,7 +346,7 @@ port field, because a read row encoded from the grant after both arbiters
 missed the clock by 150 ps. The run took 25 minutes with a peak of 1.2 GB. The
 full-size ``kn_dist_port`` differs from
 the layout one only in the request-side credits and valids of sixteen slices,
-and its run took 7 minutes with a peak of 0.6 GB. The acknowledgement lane of
+and its run took 49 minutes with a peak of 0.5 GB on a machine loaded about three times over. The acknowledgement lane of
 ``kn_dist_rsp`` has not been synthesized at the full size.
 
 The record table of ``kn_mshr`` is a packed array, so the unit synthesizes

@@ -51,7 +51,7 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
 - Area: four units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (134,051), kn_mshr (102,434), kn_mem (89,135) and kn_data (225,345). kn_dist is to be laid out as its replicated part kn_dist_port and its response buffer part kn_dist_rsp (8,525 cells and 18 macros for the read-line lane). kn_dist_port is now 36,126 cells for one port with 337 ps of slack at the slow corner, under the limit since its reorder buffer and write tracker were reduced (*Knighton-LLC microarchitecture*, section "Distribution"), and it has not been laid out yet. kn_csr, kn_maint and kn_ingress are laid out and signed off on the current RTL (*Synthesis and layout*; kn_ingress with 12.9 ps of setup slack at the slow corner). The first layout of kn_dist_rsp (8,525 cells with 18 macros) stopped in global routing after hold repair had added 1,770 buffers and still left 85 ps of hold violation at the write data pins of its RAM macros, which take the arriving flit straight from the ports; the port delays refer to a register's clock pin, and the macros sit on a later branch of the clock tree. kn_ingress needed a second layout: the first, with the ports timed from the ideal clock edge, stopped at clock tree synthesis after 8,855 hold buffers. The largest remaining contributors are the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr (a version that encodes the pending entry of each way and reads its fields through one mux per way synthesized larger, 145,950 cells with -151 ps of slack, and was not kept) and the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro).
-- kn_dist at the full size has not been synthesized as a whole; one full-size kn_dist_port measured 43,983 cells (`make synth UNIT=kn_dist_port SIZE=full`) before its reorder buffer, write tracker and splits were reduced, and it has not been synthesized at the full size since. It differs from the layout-size port only in the request-side credits and valids of sixteen slices, which accounted for 1,436 cells before the reduction. Its response buffers are now one 1R1W RAM per slice and lane in kn_dist_rsp, shared by the ports, because a slice sends at most one flit per cycle on a lane while a port can receive from every slice at once. The read-line RAM of a slice (40 x 521 bits) tiles nine fakeregfile_64x64 macros, but the acknowledgement RAM (40 x 72 bits, mostly the 64-bit atomic result) is under the 4,096 bits at which the ASAP7 wrapper uses a macro, so the 16 slices keep 46,080 acknowledgement bits in flops, as many as the per-port buffers held before. The read-line part alone (`make synth UNIT=kn_dist_rsp SIZE=full`) is 139,626 cells with 144 macros and meets the clock with 461 ps. The acknowledgement lane has not been synthesized at the full size.
+- kn_dist at the full size has not been synthesized as a whole; one full-size kn_dist_port is 37,265 cells (11 macros) with 275 ps of slack at the slow corner (`make synth UNIT=kn_dist_port SIZE=full`), down from 43,983 before its reorder buffer, write tracker and splits were reduced. Its response buffers are now one 1R1W RAM per slice and lane in kn_dist_rsp, shared by the ports, because a slice sends at most one flit per cycle on a lane while a port can receive from every slice at once. The read-line RAM of a slice (40 x 521 bits) tiles nine fakeregfile_64x64 macros, but the acknowledgement RAM (40 x 72 bits, mostly the 64-bit atomic result) is under the 4,096 bits at which the ASAP7 wrapper uses a macro, so the 16 slices keep 46,080 acknowledgement bits in flops, as many as the per-port buffers held before. The read-line part alone (`make synth UNIT=kn_dist_rsp SIZE=full`) is 139,626 cells with 144 macros and meets the clock with 461 ps. The acknowledgement lane has not been synthesized at the full size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
 - Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 253 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 209 ps (`make synth UNIT=kn_mshr SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, which has not been made.
 - The full-size `make synth` of kn_top gives no timing. A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The next step, OpenROAD's link of the 117 MB netlist, flattens the hierarchy and was killed at 18 GB of memory, so no slack and no per-unit breakdown of the full size was reported. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
