@@ -55,7 +55,7 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
 - Area: five units of the layout build are still over the 40,000 cells that one layout run can take, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (127,022), kn_mshr (67,218), kn_mem (83,393), kn_data (225,345) and kn_dist, which is to be laid out as its replicated part kn_dist_port (42,547 cells for one port, 2,547 over the limit) and its response buffer part kn_dist_rsp (13,977 cells and 18 macros for the read-line lane). kn_csr, kn_maint and kn_ingress are laid out and signed off on the current RTL (*Synthesis and layout*; kn_ingress with 12.9 ps of setup slack at the slow corner). The first layout of kn_dist_rsp (8,525 cells with 18 macros) stopped in global routing after hold repair had added 1,770 buffers and still left 85 ps of hold violation at the write data pins of its RAM macros, which then took the arriving flit straight from the ports against the macros' 50 ps hold time. The RAM writes are now registered inside kn_dist_rsp, with the delivery and credit timing unchanged, and the second layout of the unit on that RTL has not run yet. kn_ingress needed a second layout: the first, with the ports timed from the ideal clock edge, stopped at clock tree synthesis after 8,855 hold buffers. The largest remaining contributors are the partition table and the 128 occupancy counters of kn_repl (both in flops), the exclusive monitor CAM and the T3 to T6 tag copies in kn_tagpipe, the 16-way by 64-entry pending-way lookup in kn_mshr, which the tag pipeline reads whole in T2 for its tag repair (about 36,000 of the unit's 67,218 cells: a `make synth UNIT=kn_mshr SIZE=layout` of a copy with those repair outputs tied to zero gave 31,019 cells; a version that encodes the pending entry of each way and reads its fields through one mux per way synthesized larger, 145,950 cells with -151 ps of slack, and was not kept; the record fields read by index now come from five RAM copies, which took kn_mshr from 102,434 cells), the byte counter RAMs of kn_mem (2 x 2,688 bits, below the size at which the ASAP7 wrapper tiles a macro) and its write-tracking table with three line compares per entry (showing W from the write-back RAM's read register instead of a W FIFO took kn_mem from 89,135 cells), and the reorder-buffer logic of kn_dist_port, its largest part (per-slot flags, IDs and links, the tail-search compares and the 128-way start arbiter).
-- kn_dist at the full size has not been synthesized as a whole; one full-size kn_dist_port is 43,983 cells (`make synth UNIT=kn_dist_port SIZE=full`). Its response buffers are now one 1R1W RAM per slice and lane in kn_dist_rsp, shared by the ports, because a slice sends at most one flit per cycle on a lane while a port can receive from every slice at once. The read-line RAM of a slice (40 x 521 bits) tiles nine fakeregfile_64x64 macros, and the acknowledgement RAM (40 x 72 bits, mostly the 64-bit atomic result) now tiles two, where it was 46,080 bits of flops over the 16 slices under the earlier ASAP7 mapping rule (*Synthesis and layout*, section "RAM mapping"). The read-line part alone (`make synth UNIT=kn_dist_rsp SIZE=full`) is 186,166 cells with 144 macros and meets the clock with 413 ps. It was 139,626 cells before its RAM writes were registered, and the difference is mostly the copy of each slice's write register that a pop of the row being written reads, with the enable multiplexers of both registers. The acknowledgement lane has not been synthesized at the full size.
+- kn_dist at the full size has not been synthesized on its own; one full-size kn_dist_port is 37,265 cells (11 macros) with 275 ps of slack at the slow corner (`make synth UNIT=kn_dist_port SIZE=full`), down from 43,983 before its reorder buffer, write tracker and splits were reduced. Its response buffers are now one 1R1W RAM per slice and lane in kn_dist_rsp, shared by the ports, because a slice sends at most one flit per cycle on a lane while a port can receive from every slice at once. The read-line RAM of a slice (40 x 521 bits) tiles nine fakeregfile_64x64 macros, and the acknowledgement RAM (40 x 72 bits, mostly the 64-bit atomic result) now tiles two, where it was 46,080 bits of flops over the 16 slices under the earlier ASAP7 mapping rule (*Synthesis and layout*, section "RAM mapping"). The read-line part alone (`make synth UNIT=kn_dist_rsp SIZE=full`) is 186,166 cells with 144 macros and meets the clock with 413 ps. It was 139,626 cells before its RAM writes were registered, and the difference is mostly the copy of each slice's write register that a pop of the row being written reads, with the enable multiplexers of both registers. The acknowledgement lane has not been synthesized at the full size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
 - Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 253 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr, with its T3 free count that includes the entry retiring in that cycle, meets it with 209 ps (`make synth UNIT=kn_mshr SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, by its run with slice 0 in gates (*Synthesis and layout*, "Timing kn_top"). On the layout-size kn_top netlist of the current RTL they have 1,087.3 ps, 1,513.0 ps and 1,165.8 ps of slack (syn/hier_timing.py with the arguments of `make synth UNIT=kn_top SIZE=layout`).
 - `make synth` of kn_top now stops after Yosys and times the hierarchical netlist in OpenSTA unit by unit, with the slices' units as timing models in the kn_top runs, because OpenROAD's flat link of the 117 MB full-size netlist was killed at 18 GB (*Synthesis and layout*, "Timing kn_top"). A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The timing step has run on that netlist only, with its kn_dist left out (*Synthesis and layout*, "Timing of kn_top"; about 50 minutes, at most 3.6 GB in one run): the worst path of slice 0 misses 2.35 ns by 10.4 ns, because synthesis maps each unit on its own and leaves the nets between units unbuffered, so that one AO21x1 of kn_ingress drives bit 54 of the operation into 275 inputs of kn_tagpipe. Its slice run counts 14,132 pins over the 320 ps slew limit. Layout buffers such nets, so that figure says little about the clock. Within the slew limit the worst path is that RTL's kn_tagpipe T4 decision path (-125.2 ps). On the layout-size netlist of the current RTL the whole step ran in 36 minutes (at most 3.0 GB): 1,307,657 cells, worst slack -0.8 ps, on a kn_tagpipe T4 path (dec_t4_q to entry_t4_q, depth 54) that its own flat synthesis meets with 253 ps, because the kn_top build maps its parts as separate modules. The replay path through kn_ingress that failed on the earlier RTL has 70.9 ps there. The step has not run on a full-size netlist of the current RTL, so kn_dist has not been timed at the full size. Synthesis flattens kn_slice, kn_csr, kn_dist_port and, on the current RTL, kn_dist into their parents, so they are reported from their instance paths in the kn_top runs, not timed alone. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
