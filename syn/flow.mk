@@ -20,8 +20,9 @@ PNR_MAX_CELLS ?= 40000
 # Units of the layout build, laid out one by one. A unit that stays over the
 # cell limit is laid out as its replicated part instead, from the same
 # configuration and SDC: kn_dist as kn_dist_port (a core port with its reorder
-# buffer, write tracker and network source side; kn_dist around it is wiring).
-LAYOUT_UNITS := kn_csr kn_maint kn_ingress kn_tagpipe kn_mshr kn_mem kn_data kn_dist_port kn_dist_rsp
+# buffer, write tracker and network source side) and kn_dist_rsp, and kn_data
+# as kn_data_bank (one of its four banks with the bank queue and command stage).
+LAYOUT_UNITS := kn_csr kn_maint kn_ingress kn_tagpipe kn_mshr kn_mem kn_data_bank kn_dist_port kn_dist_rsp
 LAYOUT_PARAMS := NUM_PORTS=2 NUM_CORE_PORTS=1 NUM_SLICES=2 NUM_SETS=256
 # kn_data is mapped module by module as well, because ABC on the whole unit
 # flattened did not finish in an hour. The timing report still reads the
