@@ -525,10 +525,10 @@ macros.
      - 1,022
      - ``make synth UNIT=kn_ingress SIZE=layout``
    * - ``kn_tagpipe``
-     - 127,022 (38)
-     - 27,911
-     - 304
-     - 500
+     - 108,827 (39)
+     - 25,733
+     - 278
+     - 440
      - ``make synth UNIT=kn_tagpipe SIZE=layout``
    * - ``kn_mshr``
      - 67,218 (14)
@@ -537,10 +537,10 @@ macros.
      - 924
      - ``make synth UNIT=kn_mshr SIZE=layout``
    * - ``kn_mem``
-     - 83,393 (9)
-     - 13,383
-     - 225
-     - 1,022
+     - 53,957 (11)
+     - 9,786
+     - 206
+     - 912
      - ``make synth UNIT=kn_mem SIZE=layout``
    * - ``kn_data``
      - 225,345 (192)
@@ -573,12 +573,14 @@ macros.
      - 1,504
      - ``make synth UNIT=kn_dist_rsp SIZE=layout``
 
-The rows of ``kn_tagpipe``, ``kn_mem``, ``kn_ingress``, ``kn_csr`` and
-``kn_maint`` were measured with the RAM mapping of section "RAM mapping", one
-run at a time on a machine loaded about four times over. The runs took 76,
-16, 14, 6 and 4 minutes with peaks of 1.0, 0.65, 0.51, 0.35 and 0.33 GB. The
-other rows predate that rule. ``kn_mshr``, ``kn_data`` and ``kn_dist_port``
-tile the same macros under it but were not synthesized again. ``kn_dist_rsp``
+The rows of ``kn_tagpipe``, ``kn_mshr`` and ``kn_mem`` were measured on the
+RTL with the smaller monitor compares, the MSHR record copies and the RAM
+mapping of section "RAM mapping" together, three runs side by side (30, 26
+and 6 minutes, peaks of 0.95, 0.80 and 0.63 GB). The rows of ``kn_ingress``,
+``kn_csr`` and ``kn_maint`` were measured with the same mapping one run at a
+time on a machine loaded about four times over (14, 6 and 4 minutes, peaks of
+0.51, 0.35 and 0.33 GB). ``kn_data`` and ``kn_dist_port`` tile the same
+macros under the rule and were not synthesized again with it. ``kn_dist_rsp``
 keeps its 18 macros, and a run under the rule gave the same figures as its row
 (2 minutes, peak 0.36 GB).
 
@@ -1065,8 +1067,9 @@ input. The ways a victim may come from are now registered in T2, and with the
 count RAM, the injection and power-up changes and the fixes of the third review
 the unit met the clock with 253 ps to spare. With one set of monitor compares
 shared by T2 to T4, the pending-way repair moved to T2 and one add per occupancy
-counter it is 127,022 cells and meets the clock with 304 ps. That run took 79
-minutes with a peak of 1.06 GB on a loaded machine.
+counter it was 127,022 cells with 304 ps, and with its partition table in a
+macro under the RAM mapping rule it is 108,827 cells and meets the clock with
+278 ps.
 
 Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
 ``kn_dist_rsp`` are under the 40,000-cell layout limit, and so is
@@ -1086,14 +1089,14 @@ largest contributors are flop tables that could be RAMs or could be shared:
      - 225,345
      - four banks of 26,484 cells each (the read multiplexer over the 16 way RAMs, the 8-entry queue with its row searches and the 576-bit command register), the fill merge (32,383, with its 2,408 line slot flops), the line response FIFO (29,402 for 8 x 521 bits and the output register), the bank port with its three row encoders (16,997), the read stage with the decoder (11,223) and the ALU of the modify stage (6,062)
    * - ``kn_tagpipe``
-     - 127,022
-     - 17,562 flops. The breakdown that follows was measured on an earlier state of 161,684 cells, before the hit and miss counts moved to a RAM, with 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero and are now dropped at the T4 copy, because the forwarding loop hid that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, then a 64-entry ``kn_ram_1r1w`` below the macro size and now plain flops, because every entry is compared in T2)
+     - 108,827
+     - 14,442 flops. The breakdown that follows was measured on an earlier state of 161,684 cells, before the hit and miss counts moved to a RAM, with 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120, now a macro), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero and are now dropped at the T4 copy, because the forwarding loop hid that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, then a 64-entry ``kn_ram_1r1w`` below the macro size and now plain flops, because every entry is compared in T2)
    * - ``kn_mshr``
      - 67,218
      - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits), to which we attribute most of the 26,040 AO221, AO32, AO22 and OR4 cells, 12,915 buffers, and the searched record fields in flops (line, way, no-allocate, partition, stash and write reservation, 3,520 of the 3,648 flops without reset). The readers that take a record by index now read their own RAM copy (five copies of 64 x 74 bits, ten fakeregfile_64x64 macros) instead of a 64-to-1 multiplexer each, which took the unit from 102,434 cells
    * - ``kn_mem``
-     - 83,393
-     - 10,956 flops without reset, each with its enable logic: the per-partition byte counters (two 64 x 42-bit RAMs, 5,376 flops, because the ASAP7 wrapper keeps arrays under 4,096 bits in flops), the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the forward copy register (520 flops) and the W spill register (576 flops). The W FIFO of 1,761 flops is gone, because W is now shown from the write-back RAM's read register, which took the unit from 89,135 cells
+     - 53,957
+     - 6,559 flops, each with its enable logic: the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the forward copy register (520 flops) and the W spill register (576 flops). The W FIFO of 1,761 flops is gone, because W is now shown from the write-back RAM's read register, which with the per-partition byte counters in two fakeregfile_64x64 macros took the unit from 89,135 cells
    * - ``kn_ingress``
      - 30,957
      - the per-port two-line data FIFOs (2,304 flops) and the 64 bucket balances (1,024 flops), of 4,811 flops in all. The buckets share one refill adder and one decrement. The regulator's rate and burst RAM is one fakeregfile_64x64.

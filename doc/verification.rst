@@ -659,4 +659,4 @@ The model self-tests (``pytest dv/model``) run and pass. The top-level tests bui
 
 ``test_maint_walk_internal_share`` fails and is marked as an expected failure. With no traffic a clean of all lines takes 4,116 cycles at the layout size, where INTERNAL_SHARE 4 allows at most 4 picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice. A probe that wrote 32 lines per slice and then cleaned all lines measured 4,116 cycles at INTERNAL_SHARE 16, 4 and 1 alike, so the walk runs at about one way per cycle whatever the register holds (*Knighton-LLC interface*, section "Scrubber and internal share").
 
-The cover points were first collected on the design from the tests named above. Bins that only the all-feature test reaches are recorded only when it passes, because a failing test writes no database, so they stay empty in a full run while it is an expected failure. Three directed tests reach the bins that the last full run missed or that only random traffic had reached: ``test_write_back_buffer_full``, ``test_atomics_reserved_opcodes`` (opcodes 12 to 14 had come only from random traffic) and ``test_regulator_throttles_beside_hits`` (``throttled`` and case 6 had come only from a regulator window of the all-feature test). Line and branch coverage and the cover points are reported by ``make coverage`` (see Code coverage). In the last run of ``make ci`` every bin of all 41 cover points was hit, and the lines and branches of rtl/ reached 97.0% each.
+The cover points were first collected on the design from the tests named above. Bins that only the all-feature test reaches are recorded only when it passes, because a failing test writes no database, so they stay empty in a full run while it is an expected failure. Three directed tests reach the bins that the last full run missed or that only random traffic had reached: ``test_write_back_buffer_full``, ``test_atomics_reserved_opcodes`` (opcodes 12 to 14 had come only from random traffic) and ``test_regulator_throttles_beside_hits`` (``throttled`` and case 6 had come only from a regulator window of the all-feature test). Line and branch coverage and the cover points are reported by ``make coverage`` (see Code coverage). In the last run of ``make ci`` every bin of all 41 cover points was hit, and the lines and branches of rtl/ reached 96.2% and 96.8%.
