@@ -180,7 +180,7 @@ Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the
    * - ``test_hit_latency_full``
      - the unloaded read-hit latency from each of the ten ports to each of the sixteen slices, worst case against 14 cycles
 
-The full-size tests were run on the current RTL from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 36,000 cycles.
+The full-size tests were run on the RTL before the latest area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 36,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -223,21 +223,21 @@ The full-size tests were run on the current RTL from one model build, which took
      -
      -
    * - ``test_miss_stream_clean_full``
-     - not finished
-     -
-     -
+     - passed, 0.726 lines per cycle (at least 0.70)
+     - 125,203
+     - 4,455 s
    * - ``test_hit_latency_full``
-     - not finished
-     -
-     -
+     - passed, 13 cycles (at most 14)
+     - 53,540
+     - 1,751 s
    * - ``test_all_features_full``
-     - not finished
-     -
-     -
+     - stopped after its third of six phases, every check passed up to then
+     - 151,839 at the third phase
+     - stopped at 3 h 5 min
 
-A test marked "not finished" has no result on the current RTL. It either was still running or had not started when the results above were collected, because the five workers were taken by the longer tests. The clean miss stream, the read-hit latency and the all-feature test were still running, and the same-ID bursts were waiting for the worker of the all-feature test.
+The same-ID bursts started only when the worker of the all-feature test was freed, and had not finished when these results were collected. The all-feature test was stopped in its fourth phase to free the machine; at its rate the six phases take about six hours.
 
-``test_hit_latency_full`` passed once on an earlier state of the RTL, before the response buffers of ``kn_dist`` became the shared RAMs of ``kn_dist_rsp``, which lie on the read-hit path. The worst unloaded read hit over the ten ports and sixteen slices then took 13 cycles against 14 (53,540 cycles simulated, 1,829 s of run time). That figure is not a result on the current RTL.
+``test_hit_latency_full`` had passed before on an earlier state of the RTL, before the response buffers of ``kn_dist`` became the shared RAMs of ``kn_dist_rsp``, which lie on the read-hit path, with the same 13 cycles.
 
 All tests
 ---------
@@ -655,7 +655,7 @@ The miss streams first fill the slice with resident lines (clean or dirty) and t
 Status
 ======
 
-The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants seven have passed on the current RTL and the others have not finished (see Sizes).
+The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants nine passed on the RTL before the latest area changes and the other two have not finished (see Sizes).
 
 ``test_maint_walk_internal_share`` fails and is marked as an expected failure. With no traffic a clean of all lines takes 4,116 cycles at the layout size, where INTERNAL_SHARE 4 allows at most 4 picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice. A probe that wrote 32 lines per slice and then cleaned all lines measured 4,116 cycles at INTERNAL_SHARE 16, 4 and 1 alike, so the walk runs at about one way per cycle whatever the register holds (*Knighton-LLC interface*, section "Scrubber and internal share").
 

@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices); the full size is linted and elaborated, and its model builds with kn_slice compiled once; seven of the eleven full-size tests have passed on the current RTL and the others have not finished (see known issues) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices); the full size is linted and elaborated, and its model builds with kn_slice compiled once; nine of the eleven full-size tests passed on the RTL before the latest area changes, and the other two have not finished (see known issues) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix and level wakes, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage, read-modify-write row locks, 8-entry response FIFOs | built and tested |
