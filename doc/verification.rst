@@ -235,7 +235,7 @@ The full-size tests were run on the RTL before the latest area changes of the ta
      - 151,839 at the third phase
      - stopped at 3 h 5 min
 
-The same-ID bursts started only when the worker of the all-feature test was freed, and had not finished when these results were collected. The all-feature test was stopped in its fourth phase to free the machine; at its rate the six phases take about six hours.
+The same-ID bursts started only when the worker of the all-feature test was freed, and had not finished when these results were collected. The all-feature test was stopped after 3 h 5 min to free the machine, having passed every check of its first three phases; at its rate the six phases take about six hours.
 
 ``test_hit_latency_full`` had passed before on an earlier state of the RTL, before the response buffers of ``kn_dist`` became the shared RAMs of ``kn_dist_rsp``, which lie on the read-hit path, with the same 13 cycles.
 
