@@ -874,9 +874,102 @@ its own and the unloaded read hit stays at 13 cycles.
 Timing of kn_top
 ~~~~~~~~~~~~~~~~
 
-The step of "Timing kn_top" has so far run on one full-size netlist, that of
-the earlier RTL described under "Not run yet" (before the fault fixes, the
-data path timing change and the ``kn_dist`` response RAMs). For that run the
+The latest full-size run of ``make synth`` was made on the RTL before the
+latest area changes (the ``kn_tagpipe`` monitor compares, the ``kn_mshr``
+record copies, the ``kn_mem`` W path, the ``kn_dist_port`` reduction, the
+registered ``kn_dist_rsp`` writes and the RAM mapping rule). Yosys took 2 hours
+39 minutes with a peak of 2.1 GB, and the timing step 47 minutes with at most
+7.1 GB in one run (the ``kn_top`` run with slice 0 and ``kn_dist`` in gates).
+The design is 13,136,836 cells, 11,158 of them macros, and 19.9 mm2.
+
+.. list-table:: kn_top timing at the full size, RTL before the latest area changes
+   :header-rows: 1
+
+   * - unit
+     - cells (macros), one instance
+     - instances
+     - worst slack alone, all / limited (ps)
+     - worst slack in ``kn_top``, all / limited (ps)
+   * - ``kn_data``
+     - 300,032 (384)
+     - 16
+     - 207.5 / 207.5
+     - 439.9 / 439.9
+   * - ``kn_tagpipe``
+     - 157,635 (276)
+     - 16
+     - -100.0 / -100.0
+     - -10,149.3 / -100.0
+   * - ``kn_ingress``
+     - 112,781 (9)
+     - 16
+     - -279.0 / -67.6
+     - 374.4 / 379.8
+   * - ``kn_mshr``
+     - 101,006 (4)
+     - 16
+     - 112.6 / 112.6
+     - above 573.7
+   * - ``kn_mem``
+     - 89,302 (9)
+     - 16
+     - 233.7 / 233.7
+     - above 573.7
+   * - ``kn_maint``
+     - 4,201 (0)
+     - 16
+     - 861.5 / 861.5
+     - 484.9 / 484.9
+   * - ``kn_slice`` (flattened)
+     - 764,960 (682)
+     - 16
+     - not a module
+     - -10,149.3 / -100.0
+   * - ``kn_dist`` (flattened)
+     - 880,531 (244)
+     - 1
+     - not a module
+     - 190.7 / 190.7
+   * - ``kn_dist_port`` (flattened, core and I/O)
+     - 46,277 (10)
+     - 10
+     - not a module
+     - 190.7 / 190.7
+   * - ``kn_dist_rsp`` read lines
+     - 138,512 (144)
+     - 1
+     - 98.2 / none found within the limit
+     - above 573.7
+   * - ``kn_dist_rsp`` acknowledgements
+     - 279,306 (0)
+     - 1
+     - 441.9 / 441.9
+     - above 573.7
+   * - ``kn_csr`` (flattened)
+     - 10,793 (2)
+     - 1
+     - not a module
+     - 528.9 / above 573.7
+
+Within the slew limit the worst path of the full-size design is the
+``kn_tagpipe`` T4 decision path from ``dec_t4_q`` to ``dec_t4_q`` (-100.0 ps,
+depth 56), the one that the layout-size ``kn_top`` run below misses by 0.8 ps
+and that the flat unit synthesis meets with 278 ps, because there the parts of
+``kn_tagpipe`` are mapped together. ``kn_ingress`` on its own misses by
+67.6 ps within the limit, from ``data_ingress_bubble_req_i`` into the
+operation it sends, which its own port delays bound and which has 379.8 ps in
+``kn_top``. Over all paths the worst is again the unbuffered operation bus
+from ``kn_ingress`` into T1 of ``kn_tagpipe`` (-10,149.3 ps, 37,591 pins over
+the slew limit in that run), which layout buffers. The read-line
+``kn_dist_rsp`` has no path within the limit among those searched, because the
+arriving port field fans out unbuffered to the sixteen RAM read addresses.
+``kn_dist`` meets the clock in ``kn_top`` with 190.7 ps. The acknowledgement
+RAMs of ``kn_dist_rsp`` were still flops in that run (279,306 cells); they are
+two macros per slice under the RAM mapping rule.
+
+The first run of the step on a full-size netlist was on the earlier RTL
+described under "Not run yet" (before the fault fixes, the data path timing
+change and the ``kn_dist`` response RAMs). For that run the
 body of its ``kn_dist`` module was removed, because that ``kn_dist`` (2.5
 million cells with response buffers in every port) has since been replaced.
 The run therefore times the slices, ``kn_csr`` and the paths between them,
