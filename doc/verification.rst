@@ -219,9 +219,9 @@ The full-size tests were run on the RTL before the latest area changes of the ta
      - 37,042
      - 1,164 s
    * - ``test_bursts_same_id_across_slices_full``
-     - not finished
-     -
-     -
+     - passed
+     - 35,209
+     - 1,461 s
    * - ``test_miss_stream_clean_full``
      - passed, 0.726 lines per cycle (at least 0.70)
      - 125,203
@@ -235,7 +235,7 @@ The full-size tests were run on the RTL before the latest area changes of the ta
      - 151,839 at the third phase
      - stopped at 3 h 5 min
 
-The same-ID bursts started only when the worker of the all-feature test was freed, and had not finished when these results were collected. The all-feature test was stopped after 3 h 5 min to free the machine, having passed every check of its first three phases; at its rate the six phases take about six hours.
+The same-ID bursts started only when the worker of the all-feature test was freed. The all-feature test was stopped after 3 h 5 min to free the machine, having passed every check of its first three phases; at its rate the six phases take about six hours.
 
 ``test_hit_latency_full`` had passed before on an earlier state of the RTL, before the response buffers of ``kn_dist`` became the shared RAMs of ``kn_dist_rsp``, which lie on the read-hit path, with the same 13 cycles.
 
@@ -655,7 +655,7 @@ The miss streams first fill the slice with resident lines (clean or dirty) and t
 Status
 ======
 
-The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants nine passed on the RTL before the latest area changes and the other two have not finished (see Sizes).
+The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants ten passed on the RTL before the latest area changes, and the all-feature test was stopped after three of its six phases (see Sizes).
 
 ``test_maint_walk_internal_share`` fails and is marked as an expected failure. With no traffic a clean of all lines takes 4,116 cycles at the layout size, where INTERNAL_SHARE 4 allows at most 4 picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice. A probe that wrote 32 lines per slice and then cleaned all lines measured 4,116 cycles at INTERNAL_SHARE 16, 4 and 1 alike, so the walk runs at about one way per cycle whatever the register holds (*Knighton-LLC interface*, section "Scrubber and internal share").
 
