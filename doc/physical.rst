@@ -1169,8 +1169,8 @@ Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
 ``kn_dist_port`` at 36,126 cells (a run of 55 minutes with a peak of 0.5 GB on
 a machine loaded about three times over). Neither ``kn_dist_port`` nor the
 registered-write ``kn_dist_rsp`` has been laid out yet. The first layout of
-``kn_data_bank`` (``make pnr UNIT=kn_data_bank``, 3.5 hours on a loaded
-machine, peak 1.8 GB) stopped at clock tree synthesis. Hold repair reached its
+``kn_data_bank`` (``make pnr UNIT=kn_data_bank``, 3 hours 40 minutes on a
+loaded machine, peak 1.9 GB) stopped at clock tree synthesis. Hold repair reached its
 buffer limit after 10,481 buffers and left 420 ps of hold violation at the
 write data pins of the way RAM macros, which the bank command register drives
 directly (778 ps and 2,041 violating endpoints before repair). Setup repair
