@@ -398,7 +398,7 @@ All tests
      - clean and clean-and-invalidate by all, partition and range during random traffic
    * - ``test_maint_walk_internal_share``
      - layout
-     - a clean of all lines with no traffic at INTERNAL_SHARE 4 takes at least 16 / 4 cycles for every way of a slice (4 x 4,096 cycles); expected failure, see Status
+     - a clean of all lines with no traffic at INTERNAL_SHARE 4 takes at least 16 / 4 cycles for every way of a slice (4 x 4,096 cycles)
    * - ``test_power_down_under_traffic``
      - layout
      - ways powered down and up during random traffic, POWER_DONE
@@ -657,6 +657,6 @@ Status
 
 The model self-tests (``pytest dv/model``) run and pass. The top-level tests build and run against ``kn_top`` at the layout size. The exclusive monitor tests, the way power test under traffic from every port, the pending-way tag test and the all-feature test were run at the layout size. The two monitor cases that the design used to break (a monitor set by an exclusive read whose fill fails, and monitors cleared by a write merged into a failing fill) pass since monitor updates of a miss are applied when its MSHR retires with a good fill. The pending-way tag test and the power test pass since the tag pipe flips exactly one tag write per arming and keeps a powered-up way off until its rewrite walk is done. The all-feature test passes on seeds 11, 12 and 13 since the model lets a write to a failing line be written around with OKAY (see Reference model). Of the full-size variants ten passed on the RTL before the latest area changes, and the all-feature test was stopped after three of its six phases (see Sizes).
 
-``test_maint_walk_internal_share`` fails and is marked as an expected failure. With no traffic a clean of all lines takes 4,116 cycles at the layout size, where INTERNAL_SHARE 4 allows at most 4 picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice. A probe that wrote 32 lines per slice and then cleaned all lines measured 4,116 cycles at INTERNAL_SHARE 16, 4 and 1 alike, so the walk runs at about one way per cycle whatever the register holds (*Knighton-LLC interface*, section "Scrubber and internal share").
+``test_maint_walk_internal_share`` failed on the earlier RTL. With no traffic a clean of all lines took 4,116 cycles at the layout size, where INTERNAL_SHARE 4 allows at most 4 picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice, and a probe measured the same 4,116 cycles at INTERNAL_SHARE 16, 4 and 1, because ingress lifted the share whenever no port request waited (*Knighton-LLC interface*, section "Scrubber and internal share"). Ingress now applies the share whether or not a request waits, and the test passes. The testbench's final clean of all lines sets INTERNAL_SHARE to 16 first, because that flush is no test of the share and at the full size a walk at the reset value would take at least 131,072 cycles.
 
 The cover points were first collected on the design from the tests named above. Bins that only the all-feature test reaches are recorded only when it passes, because a failing test writes no database, so they stay empty in a full run while it is an expected failure. Three directed tests reach the bins that the last full run missed or that only random traffic had reached: ``test_write_back_buffer_full``, ``test_atomics_reserved_opcodes`` (opcodes 12 to 14 had come only from random traffic) and ``test_regulator_throttles_beside_hits`` (``throttled`` and case 6 had come only from a regulator window of the all-feature test). Line and branch coverage and the cover points are reported by ``make coverage`` (see Code coverage). In the last run of ``make ci`` every bin of all 41 cover points was hit, and the lines and branches of rtl/ reached 96.2% and 96.8%.

@@ -422,6 +422,8 @@ class KnTb:
 
     async def clean_and_compare(self):
         await self.drain()
+        # The final flush is no test of the share, so it runs unlimited
+        await self.regs.write_fields("INTERNAL_SHARE", slots=16)
         await self.regs.clean_all()
         await self.drain()
         await self.compare_memory()

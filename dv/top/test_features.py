@@ -7,10 +7,6 @@ from top.runner import run_top
 pytestmark = pytest.mark.top
 
 
-def known_issue(reason):
-    return pytest.mark.xfail(reason=f"known issue: {reason}", strict=False)
-
-
 def test_exclusive_pairs():
     run_top("cocotb_features", "exclusive_pairs", "layout")
 
@@ -99,7 +95,6 @@ def test_maint_under_traffic():
     run_top("cocotb_features", "maint_under_traffic", "layout")
 
 
-@known_issue("a clean of all lines runs one way per cycle whatever INTERNAL_SHARE holds")
 def test_maint_walk_internal_share():
     run_top("cocotb_features", "maint_walk_internal_share", "layout")
 

@@ -189,11 +189,9 @@ module kn_ingress
     end
   end
 
-  // The share only limits internal picks while a port request could take
-  // the slot, so an idle slice runs maintenance at full rate
-  assign share_ok = (share_used < ($clog2(
-      ShareWindow
-  ) + 1)'(csr_slice_cfg_i.maint_share)) || (queue_req == '0);
+  // The share holds whether or not a port request waits, so a walk or a
+  // scrub pass takes the same time on an idle slice as on a busy one
+  assign share_ok = share_used < ($clog2(ShareWindow) + 1)'(csr_slice_cfg_i.maint_share);
   assign internal_req = {data_ingress_fix_valid_i, maint_ingress_valid_i}
       & {2{port_ok && share_ok && !pick_replay && !pick_inval}};
   assign pick_internal = |internal_req;

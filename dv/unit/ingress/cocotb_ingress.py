@@ -99,7 +99,7 @@ class Tb:
         self.wdb_read = {}  # cycle -> wdb index
         self.wdb_read_data = {}
         self.picks = []  # (cycle, op)
-        self.share = 0
+        self.share = 16
         self.on_pick = None
         self.dist_enabled = True
 

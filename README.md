@@ -62,7 +62,6 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - `make synth` of kn_top now stops after Yosys and times the hierarchical netlist in OpenSTA unit by unit, with the slices' units as timing models in the kn_top runs, because OpenROAD's flat link of the 117 MB full-size netlist was killed at 18 GB (*Synthesis and layout*, "Timing kn_top"). A run on an earlier state of the RTL (before the fault fixes, the data path timing change and the kn_dist response RAMs) finished Yosys in 2 h 32 min with a peak of 1.7 GB: 14.8 million cells, of them 11,014 macros (6,144 fakeram7_256x256, 4,506 fakeregfile_128x64, 364 fakeregfile_64x64), and 20.1 mm2 of cells and macros, 18.2 mm2 of it macros (`make synth`, synth_stat.txt). The timing step has run on that netlist only, with its kn_dist left out (*Synthesis and layout*, "Timing of kn_top"; about 50 minutes, at most 3.6 GB in one run): the worst path of slice 0 misses 2.35 ns by 10.4 ns, because synthesis maps each unit on its own and leaves the nets between units unbuffered, so that one AO21x1 of kn_ingress drives bit 54 of the operation into 275 inputs of kn_tagpipe. Its slice run counts 14,132 pins over the 320 ps slew limit. Layout buffers such nets, so that figure says little about the clock. Within the slew limit the worst path is that RTL's kn_tagpipe T4 decision path (-125.2 ps). On the layout-size netlist of the current RTL the whole step ran in 36 minutes (at most 3.0 GB): 1,307,657 cells, worst slack -0.8 ps, on a kn_tagpipe T4 path (dec_t4_q to entry_t4_q, depth 54) that its own flat synthesis meets with 253 ps, because the kn_top build maps its parts as separate modules. The replay path through kn_ingress that failed on the earlier RTL has 70.9 ps there. On the full-size netlist of the RTL before the latest area changes (Yosys 2 h 39 min, 2.1 GB; timing 47 min, at most 7.1 GB in one run) the design is 13,136,836 cells with 11,158 macros and 19.9 mm2, and it misses 2.35 ns: within the slew limit by 100.0 ps on the same kn_tagpipe T4 decision path (depth 56), and kn_ingress on its own by 67.6 ps from `data_ingress_bubble_req_i` into its operation output (379.8 ps inside kn_top); over all paths by 10.1 ns on the unbuffered operation bus into T1 as above. kn_dist meets the clock in kn_top with 190.7 ps. The full-size step has not run on the current RTL. The T4 decision path of kn_tagpipe is the one to pipeline or restructure next: it meets the clock only when kn_tagpipe is mapped flat. Synthesis flattens kn_slice, kn_csr, kn_dist_port and, on the current RTL, kn_dist into their parents, so they are reported from their instance paths in the kn_top runs, not timed alone. The full-size units synthesized on their own are kn_csr, kn_maint, kn_dist_port and the read-line kn_dist_rsp (*Synthesis and layout*).
 - `make gls` passes for kn_csr, kn_maint, kn_ingress, kn_dist_rsp and kn_data_bank (*Synthesis and layout*, section "Gate-level check"). `make gls-top` (the top-level smoke test on the layout-size kn_top netlist) has not passed. Its one run on that netlist converted the cells to their Liberty functions in 12 minutes (6.4 GB, 3.19 million gates), and then the kernel killed its Verilator build for lack of memory at 6.3 GB, while other builds shared the machine, so the smoke test did not run. The same route passed the eleven kn_csr unit tests on the kn_csr netlist, and syn/gls_top.py passes with the RTL kn_top standing in for the netlist.
 - The full-size top-level tests (`make test-full`) are not part of CI, because their model alone takes more than half an hour to build. kn_slice takes its sizes from kn_cfg_pkg, so Verilator 5.052 builds the full-size model with kn_slice as one hierarchical block, about 126 MB of C++ instead of about 350 MB. It built in 2,185 s with four compile jobs on the loaded machine (at most 0.63 GB in one process), where the flat build had taken about two and a half hours. The block is called through a generated wrapper at every change of a slice input, so the model runs more slowly than a flat one: at the layout size the hierarchical build ran the smoke test four to six times slower. Verilator also applies a bind on kn_slice to that wrapper, where kn_slice_chk samples undriven nets and fails when reset ends, so the full build binds the checker to kn_mshr (*Knighton-LLC verification plan*, section "Sizes"). The full-size results are from one run of `make test-full` (five workers) on the RTL before this round's area changes (the kn_tagpipe monitor compares, the kn_mshr record copies, the kn_mem W path, the kn_dist_port reduction, the registered kn_dist_rsp writes and the RAM mapping rule), on the loaded machine at 6 to 30 simulated cycles per second. These passed, each with its final clean of all lines, memory compare and the reference model's response checks: the smoke test of every port to every slice (40,628 cycles, 2,004 s), the first cycle after reset (37,042 cycles, 1,164 s), two slices on one port (36,390 cycles, 5,549 s), 4,500 random bursts to hot lines in every slice (41,286 cycles, 5,867 s), the unloaded read-hit latency at 13 cycles, the worst of 10 ports and 16 slices (53,540 cycles, 1,751 s), the eight-port read hits at 1.000 lines per cycle (56,990 cycles, 2,680 s), the hit mix of seven reading ports and one writing at 0.894 lines per cycle (59,214 cycles, 6,784 s), the clean-victim miss stream at 0.726 lines per cycle (125,203 cycles, 4,455 s), the dirty-victim miss stream at 0.697 lines per cycle (147,494 cycles, 10,224 s) and same-ID bursts over all slices (35,209 cycles, 1,461 s). The all-feature test was stopped (next line). The full-size tests have not run on the RTL with this round's area changes. Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 36,000 cycles.
-- `test_maint_walk_internal_share` fails and is marked as an expected failure: a clean of all lines with no traffic takes 4,116 cycles at the layout size, where INTERNAL_SHARE at its reset value 4 allows at most 4 internal picks in 16 cycles and so needs at least 16,384 cycles for the 4,096 ways of a slice (*Knighton-LLC interface*, section "Scrubber and internal share"). A probe measured the same 4,116 cycles at INTERNAL_SHARE 16, 4 and 1, so the maintenance walk is not limited by the register. The full-size tests show the same, since their clean of all lines, which needs at least 131,072 cycles at that setting, fits into runs of 36,390 to 59,214 cycles.
 - The full-size variant of the all-feature random test (`test_all_features_full`, seed 21, 6,000 operations in six phases) keeps its expected-failure mark, because no run of it has finished. The one run, on the RTL named in the line above, had passed every check of its first three phases, up to cycle 151,839, after 2 h 50 min, and was stopped after 3 h 5 min to free the machine for CI. At the full size its maintenance walks and way power changes cover 32,768 ways per slice, and at that rate the six phases take about six hours on the loaded machine. The layout variant passes on seeds 11, 12 and 13. Seed 12 had failed on a partial core write to a line whose memory reads fail, which the design wrote around with OKAY because no way was an allocation candidate during a power change. *Knighton-LLC interface* allows that, so the reference model now accepts OKAY or the fill's error for any write to such a line except an atomic. The response of a write merged into a failing fill is therefore no longer checked by its BRESP alone; the later reads and the final memory compare still check its bytes.
 - The faults of the third design-review table (*Design review*, "Review of the pipelined data path and the table changes") are fixed, or for the deferred monitor update seen in T5 were already met by the RTL, each with a unit test that hangs or fails on the earlier RTL. Each also has a top-level test at the ports (`test_fill_errors_mshr_full`, `test_read_hit_behind_locked_bank`, `test_merge_walk_beside_locked_row`, `test_exclusive_miss_then_hit_same_id`, `test_exclusive_write_across_retirement`). Cases 2, 4 and 5 failed at the ports on the earlier RTL and pass now. The sweeps of `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce the response FIFO wait or the monitor lookup hole on the earlier RTL either, so they show the fixed behaviour without having shown the fault.
 - Replay waits for a line or a set (a full or closed secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock) are still woken by events, with a window of the push cycle and the two before it; the waits for an MSHR, a write-back entry, a tracking entry and response FIFO space are levels. A level for the others needs per-entry status that the tag pipe's ports do not carry. An exclusive access of a pair with a deferred monitor set pending is woken by any MSHR retirement and may replay more than once.
