@@ -1167,8 +1167,11 @@ macro under the RAM mapping rule it is 108,827 cells and meets the clock with
 Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
 ``kn_dist_rsp`` are under the 40,000-cell layout limit, and so is
 ``kn_dist_port`` at 36,126 cells (a run of 55 minutes with a peak of 0.5 GB on
-a machine loaded about three times over). Neither ``kn_dist_port`` nor the
-registered-write ``kn_dist_rsp`` has been laid out yet. The first layout of
+a machine loaded about three times over). ``kn_dist_port`` has not been laid
+out yet. The second layout of ``kn_dist_rsp``, on the registered-write RTL,
+passed clock tree synthesis with no setup violation, where hold repair cleared
+all 970 hold endpoints with 2,879 buffers, and it was still in detailed
+routing when these results were collected, so it has no sign-off. The first layout of
 ``kn_data_bank`` (``make pnr UNIT=kn_data_bank``, 3 hours 40 minutes on a
 loaded machine, peak 1.9 GB) stopped at clock tree synthesis. Hold repair reached its
 buffer limit after 10,481 buffers and left 420 ps of hold violation at the

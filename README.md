@@ -55,7 +55,7 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason.
 
 - Area: four units of the layout build are still over the 40,000 cells that one layout run can take after two rounds of reduction, so `make pnr` refuses them (`make synth UNIT=<unit> SIZE=layout`, figures in *Synthesis and layout*): kn_tagpipe (108,827 cells, 134,051 before this round), kn_mshr (67,218, was 102,434), kn_mem (53,957, was 89,135) and kn_data (225,345). kn_data is laid out as its replicated part kn_data_bank (26,526 cells and 48 macros) and kn_dist as kn_dist_port (36,126 cells, was 42,547) and kn_dist_rsp (13,977 cells and 18 macros for the read-line lane). What keeps the four over the limit: in kn_tagpipe the 128 occupancy counters of kn_repl with their adders, the exclusive monitor lines and their ranks, the SECDED and T2 forwarding of kn_tp_array and the tag copies of T3 to T6; in kn_mshr the 16-way by 64-entry pending-way lookup that the tag pipeline reads whole in T2 for its tag repair (about 36,000 of its cells: a `make synth UNIT=kn_mshr SIZE=layout` of a copy with those repair outputs tied to zero gave 31,019 cells, so returning one entry index per way and repairing one uncorrectable pending way per pass would bring the unit under the limit; that is not built); in kn_mem the write-tracking table with three line compares per entry; in kn_data the four banks, the fill merge and the line response FIFO. A version of kn_mshr that encoded the pending entry of each way and read its fields through one mux per way synthesized larger (145,950 cells, -151 ps) and was not kept.
-- Layouts on the current RTL: kn_csr and kn_maint are signed off, and kn_ingress was signed off on the netlist from before its regulator configuration moved into a macro under the RAM mapping rule (39,715 to 30,957 cells after synthesis), so it needs a new run. kn_data_bank, kn_dist_port and the registered-write kn_dist_rsp are not signed off. The first kn_data_bank layout (`make pnr UNIT=kn_data_bank`, 26,526 cells and 48 macros, 3 h 40 min and 1.9 GB on a machine loaded by full-size simulations and syntheses) stopped at clock tree synthesis: hold repair reached its buffer limit after 10,481 buffers with 420 ps of hold violation left at the write data pins of the way RAM macros, which the bank command register drives directly (778 ps before repair, with 2,041 endpoints violating), and setup repair left -482 ps on `rdata_o`, from the macro outputs through the way multiplexer to the port. Such hold figures point at the clock reaching the 48 macros much later than the command register; the cause has not been analysed further. kn_dist_port and kn_dist_rsp had not started, one layout at a time. The first layout of kn_dist_rsp (8,525 cells with 18 macros) had stopped in global routing after hold repair added 1,770 buffers and still left 85 ps of hold violation at the write data pins of its RAM macros, which then took the arriving flit straight from the ports against the macros' 50 ps hold time; its RAM writes are now registered inside the unit, with the delivery and credit timing unchanged. kn_ingress needed a second layout: the first, with the ports timed from the ideal clock edge, stopped at clock tree synthesis after 8,855 hold buffers.
+- Layouts on the current RTL: kn_csr and kn_maint are signed off, and kn_ingress was signed off on the netlist from before its regulator configuration moved into a macro under the RAM mapping rule (39,715 to 30,957 cells after synthesis), so it needs a new run. kn_data_bank, kn_dist_port and the registered-write kn_dist_rsp are not signed off. The first kn_data_bank layout (`make pnr UNIT=kn_data_bank`, 26,526 cells and 48 macros, 3 h 40 min and 1.9 GB on a machine loaded by full-size simulations and syntheses) stopped at clock tree synthesis: hold repair reached its buffer limit after 10,481 buffers with 420 ps of hold violation left at the write data pins of the way RAM macros, which the bank command register drives directly (778 ps before repair, with 2,041 endpoints violating), and setup repair left -482 ps on `rdata_o`, from the macro outputs through the way multiplexer to the port. Such hold figures point at the clock reaching the 48 macros much later than the command register; the cause has not been analysed further. The second layout of kn_dist_rsp, on the registered-write RTL, passed clock tree synthesis with no setup violation and 2,879 hold buffers (970 hold endpoints before repair, none left) and was in detailed routing when these results were collected, so it has no sign-off. kn_dist_port has not been laid out. The first layout of kn_dist_rsp (8,525 cells with 18 macros) had stopped in global routing after hold repair added 1,770 buffers and still left 85 ps of hold violation at the write data pins of its RAM macros, which then took the arriving flit straight from the ports against the macros' 50 ps hold time; its RAM writes are now registered inside the unit, with the delivery and credit timing unchanged. kn_ingress needed a second layout: the first, with the ports timed from the ideal clock edge, stopped at clock tree synthesis after 8,855 hold buffers.
 - kn_dist at the full size has not been synthesized on its own; one full-size kn_dist_port is 37,265 cells (11 macros) with 275 ps of slack at the slow corner (`make synth UNIT=kn_dist_port SIZE=full`), down from 43,983 before its reorder buffer, write tracker and splits were reduced. Its response buffers are now one 1R1W RAM per slice and lane in kn_dist_rsp, shared by the ports, because a slice sends at most one flit per cycle on a lane while a port can receive from every slice at once. The read-line RAM of a slice (40 x 521 bits) tiles nine fakeregfile_64x64 macros, and the acknowledgement RAM (40 x 72 bits, mostly the 64-bit atomic result) now tiles two, where it was 46,080 bits of flops over the 16 slices under the earlier ASAP7 mapping rule (*Synthesis and layout*, section "RAM mapping"). The read-line part alone (`make synth UNIT=kn_dist_rsp SIZE=full`) is 186,166 cells with 144 macros and meets the clock with 413 ps. It was 139,626 cells before its RAM writes were registered, and the difference is mostly the copy of each slice's write register that a pop of the row being written reads, with the enable multiplexers of both registers. The acknowledgement lane has not been synthesized at the full size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops: one commit can change three partitions (its allocation, its victim and a way lost to a tag error), and a RAM version needs three single-writer parts per counter, each under the macro size.
 - Timing after synthesis at the slow corner: kn_data, synthesized with its hierarchy kept, meets 2.35 ns with 153 ps (`make synth UNIT=kn_data SIZE=layout`), and kn_tagpipe with 278 ps (`make synth UNIT=kn_tagpipe SIZE=layout`). kn_mshr meets it with 177 ps (`make synth UNIT=kn_mshr SIZE=layout`) and kn_mem with 206 ps (`make synth UNIT=kn_mem SIZE=layout`). Three paths between units (the T5 issue into the bank command registers, the T4 reservation into the WDB read through the merge pop, and the fill-queue retirement into the MSHR free count that T3 reads) are timed only in a kn_top synthesis, by its run with slice 0 in gates (*Synthesis and layout*, "Timing kn_top"). On the layout-size kn_top netlist of the current RTL they have 1,087.3 ps, 1,513.0 ps and 1,165.8 ps of slack (syn/hier_timing.py with the arguments of `make synth UNIT=kn_top SIZE=layout`).
