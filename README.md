@@ -69,7 +69,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 - The MSHR retirement proof assumes that ingress accepts a fill-error invalidation within 2 cycles. The slice gives it no bound (ready replays and the data unit's empty-slot requests go first), and the slice checker `kn_slice_chk` checks 16 cycles in simulation. The commit latency the proof assumes is now the slice's own (4 cycles).
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs (with four-line bursts a 4-slot buffer holds one burst at a time).
 - Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by the SymbiYosys miter formal/equivalence/kn_mem_wr_wsent.sv with 4 write-back and 4 tracking entries (under two minutes). At the slice's own size (32 and 64 entries) the same miter passed once, in 26 minutes on the loaded machine, which is too long for CI, so CI checks the smaller size only.
-- `make ci` takes about 37 minutes, above the half hour it aims at. On a clean clone with an empty HOME (`.ci/run`, 2,239 s, while a layout, three full-size simulations and three syntheses shared the 8 cores): test 1,348 s (every test once, on the line coverage models, 8 workers; 346 passed and the one expected failure), mutants-ci 540 s (30 rows, 8 at a time: 27 killed, 1 proved equivalent, 2 waived), and lint, elab, formal and the coverage report about 6 minutes together. The test step is most of it, and the top-level tests with their final memory compares are most of that. In that run every one of the 41 cover points of the test plan had every bin hit, and Verilator counted 96.2% of the lines and 96.8% of the branches of rtl/. The count now includes kn_asap7_ram_pkg, whose shape functions run only at elaboration and so show 0 of 106 lines.
+- `make ci` takes 37 to 41 minutes, above the half hour it aims at. On a clean clone with an empty HOME (`.ci/run`, 2,443 s, while a layout shared the 8 cores): test 1,219 s (every test once, on the line coverage models, 8 workers; 347 passed), mutants-ci 834 s (30 rows, 8 at a time: 27 killed, 1 proved equivalent, 2 waived), and lint, elab, formal and the coverage report about 6 minutes together. An earlier run of the same day with three full-size simulations and three syntheses beside it took 2,239 s. The test step is most of it, and the top-level tests with their final memory compares are most of that. In that run every one of the 41 cover points of the test plan had every bin hit, and Verilator counted 96.2% of the lines and 96.8% of the branches of rtl/. The count now includes kn_asap7_ram_pkg, whose shape functions run only at elaboration and so show 0 of 106 lines.
 - A deferred exclusive monitor set, applied when its MSHR retires, borrows the T2 monitor compares of that cycle, so the operation then in T2 loses its lookup and replays from T3 if it would update a monitor or is an exclusive write. This costs a pipe slot on such rare cycles. Sets of different pairs may therefore reach the monitors in another order than before, which changes only which monitor counts as least recently set once all 64 are in use; *Knighton-LLC interface* does not fix that order.
 - In the all-feature test the wait for a way power change to settle polls STATUS with no bound, and a maintenance command may be polled 2,000,000 times. The testbench's cycle watchdog counts every APB access as progress, so a hung power change or maintenance command would not be caught by the watchdog, and such a run would go on until it is stopped. Found by reading the testbench.
 - A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid. *Knighton-LLC interface* allows this.
