@@ -2,100 +2,119 @@
 Knighton-LLC design review
 ==========================
 
-The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. They walked concrete cases through it, recomputed its budgets, and reported only faults they could demonstrate. Every finding of the two reviews was fixed in the plan, and no requirement was relaxed. The fixes are described in *Knighton-LLC microarchitecture* and their visible effects in *Knighton-LLC interface*. In the review tables the last column names the test or run that must cover each case, and none of them had been written when the plan was fixed.
+The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. They walked concrete cases through it, recomputed its budgets, and reported only faults they could demonstrate. Every finding of the two reviews was fixed in the plan, and no requirement was relaxed. The fixes are described in *Knighton-LLC microarchitecture* and their visible effects in *Knighton-LLC interface*. None of the tests in the last column had been written when the plan was fixed. Later reviews of the RTL and the findings of design work use the same tables.
+
+The state column says whether a finding is fixed, open (with the reason) or not a fault, and "no test" where no test places the case. The last column names each covering test by its pytest name, the unit tests in the form ``test_<file>[<case>]``, and *Knighton-LLC verification plan*, section "Tests", gives what each test checks, its size and the target that runs it. The result of every named test in the CI run is in *Knighton-LLC verification plan*, section "Tests", and the figures of the performance tests are in its section "Performance". Of the named tests only ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` is marked as an expected failure, and the mark is strict, for the open case 12 of the review of the one-record MSHR repair lookup.
 
 First review
 ============
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 36 12 26 22
+   :widths: 4 30 10 24 12 20
 
    * - #
      - failing case
      - severity
      - fix
+     - state
      - covering test or run
    * - 1
      - Two misses to the same line arrive one cycle apart. The younger one looks up the MSHR table in T2 before the older one has allocated in T4, so both allocate and the line ends up in two ways. Write-back, RMW-lock and replay-queue lookups have the same gap.
      - data corruption
      - T3 corrects every T2 lookup by comparing line and set with the operations in T4 and T5.
-     - tag-pipe unit test ``pairs_same_line_and_set`` (every same-line and same-set pair at distances 1 to 5), passes; the pipeline Murphi model (*Protocol models*)
+     - fixed
+     - ``test_tagpipe[pairs_same_line_and_set]`` (every same-line and same-set pair of reads, writes, atomics and stashes at distances 1 to 5, each commit checked against the unit reference model); the pipeline Murphi model of ``make model`` (*Protocol models*)
    * - 2
      - A secondary decided in T3 while its MSHR's fill merge is ending is appended in T4 after the walk has passed. It is never answered, its ROB slot never fills and its ARID hangs.
      - hang
      - The append uses the entry state of its own cycle, and the merge takes a same-cycle append before it closes the list.
-     - MSHR unit test ``test_secondary_at_fill`` (arrival swept across the fill cycle), passes; the retirement proof of ``make formal``, passes within its stated assumptions
+     - fixed
+     - ``test_mshr_mem[test_secondary_at_fill]`` (a third requester swept over 20 offsets across the fill, every response checked against the reference); the ``mshr`` retire proof of ``make formal``, within its stated assumptions (*Knighton-LLC formal proofs*)
    * - 3
      - A partial write hits dirty line X in way w, and the next miss in the set evicts w (one-way mask). The victim read falls between the RMW read and write, so memory gets X without the write and the write lands in the new line.
      - data corruption
      - The RMW locks its row (set and way), and any access to the row waits in the bank until the RMW write is done.
-     - top test ``test_rmw_then_evict`` (one-way mask, partial write then evicting miss, checked against the model and memory) and data unit test ``test_rmw_lock_victim``, both pass
+     - fixed
+     - ``test_rmw_then_evict`` (one-way partition, partial write hit to a dirty line, then an evicting miss at spacings 0 to 5, checked by the model and the final memory compare); ``test_data[test_rmw_lock_victim]``
    * - 4
      - Exclusive writes to one line from two ports on consecutive cycles. The second checks its monitor in T3 before the first clears it in T4, so both get EXOKAY.
      - protocol violation
      - The T4 monitor clear is forwarded into the T3 check.
-     - top test ``test_exclusive_race`` (two ports, spacing 0 to 5 cycles), passes
+     - fixed
+     - ``test_exclusive_race`` (exactly one EXOKAY at spacings 0 to 5); ``test_tagpipe[exclusive_two_ports]``
    * - 5
      - A read miss matches write-back entry e for forwarding in the cycle that e's W is accepted. The entry is freed and refilled by the next eviction, and the read copies the wrong line.
      - data corruption
      - An entry matched for forwarding stays pinned until the copy is done.
-     - MSHR and memory unit test ``test_forward_during_w`` (read of an evicted line while its W is accepted, random W backpressure) and top test ``test_read_of_evicted_line_during_w``, both pass
+     - fixed
+     - ``test_mshr_mem[test_forward_during_w]`` (asserts that a forward met its entry's W in the same cycle, random W backpressure); ``test_read_of_evicted_line_during_w``
    * - 6
      - A partition throttled by its token bucket fills all 64 MSHRs with misses waiting for tokens. Other misses replay, the full replay queue closes ingress, and the hits of every partition stop.
      - hang, isolation loss
      - Tokens are taken when a miss commits, and ingress picks no request of a partition whose balance is not positive.
-     - top test ``test_regulator_isolation`` (a regulated partition streaming misses beside a hitting partition on other ports, throughput and miss rate checked), passes
+     - fixed
+     - ``test_regulator_isolation`` (committed misses within BURST + RATE x T / 256 + 16, and the other partition served at least 90% of its offered hits); ``test_regulator_throttles_beside_hits`` (the miss bound only); ``test_ingress[test_regulator]``
    * - 7
      - Two partial write-arounds to line A, the second held behind the first's B. A read of A forwards from the second entry, whose other bytes were never written.
      - data corruption
      - Forward only from the youngest entry and only when it holds the whole line with every strobe set, otherwise wait for every B and read memory.
-     - top tests ``test_partial_writearound_read`` (I/O partial writes then a read inside the write window) and ``test_evicted_uncorrectable_granule``, both pass
+     - fixed
+     - ``test_partial_writearound_read``; ``test_evicted_uncorrectable_granule``; ``test_mshr_mem[test_write_arounds_then_read]`` (the read is issued after the last B and never forwards)
    * - 8
      - A fill returns SLVERR with eight secondaries and a ninth request replayed on the line. The MSHR's invalidation is replayed behind that request, which waits for the MSHR, which waits for the invalidation.
      - hang
      - The invalidation carries its MSHR index and is exempt from replay rules 1 to 3 and from the pending check on its own line.
-     - top test ``test_fill_error_full_secondaries`` (every request answered, watchdog quiet) and the MSHR unit test of the same name, both pass
+     - fixed
+     - ``test_fill_error_full_secondaries`` (14 requesters of a failing fill, SLVERR and then DECERR, each gets the fill's response); ``test_mshr_mem[test_fill_error_full_secondaries]``
    * - 9
      - A partial write miss is acknowledged in T4 and its tracker entry is reused. The fill then fails and the slice sends a second acknowledgement, which completes the new burst early and silently loses the first write.
      - protocol violation, lost write
      - A write that allocates with a fetch or joins an MSHR is acknowledged by the fill merge with the fill's response.
-     - top test ``test_write_miss_fill_error`` (SLVERR fill while the port keeps writing, no duplicate or early B), passes
+     - fixed
+     - ``test_write_miss_fill_error`` (SLVERR for the failing partial write, and one B in ID order for each of 100 more writes on the same IDs, checked by the model)
    * - 10
      - A dirty line waits in the write-back buffer behind memory backpressure when a clean by range starts. The walk finds no tag and the command completes while memory is stale.
      - stale memory after completion
      - A command completes only when every write tracked at its start or caused by it has its B, and an address walk replays on a tracked line.
-     - top test ``test_clean_with_backpressure`` (memory AW and W held, memory compared after completion), passes
+     - fixed
+     - ``test_clean_with_backpressure`` (memory compared right after completion); ``test_maint[completion_waits_for_tracked-s4_i2]`` and ``test_maint[completion_waits_for_tracked-layout_i1]``
    * - 11
      - An uncorrectable error in the tag of a pending way invalidates the way and drops secondary writes that were already merged and acknowledged.
      - lost write
      - The tag of a pending way is repaired from its MSHR's copy.
-     - top ECC test ``test_tag_double_pending``, passes
+     - fixed; open for a pending tag that fails with no lookup of its set before its MSHR retires, because closing it needs a tag check at every fill or retirement; no test for that case
+     - ``test_tag_double_pending`` (every response OKAY, but it does not read back whether the flip was applied); ``test_tag_double_pending_then_read`` (flip applied, then three reads of the line); ``test_tag_double_several_pending_ways`` (two and three pending ways of one set, each counted in ERR_CNT_TAG_UNCORR). No test places the open case.
    * - 12
      - With the MSHR table full of streaming misses, a freed entry sits idle while the waiting miss comes back through the pipe, which gives 64 / 96 = 0.67 lines per cycle against 0.70.
      - target miss
      - The budget is 91 cycles from one allocation of an entry to the next, and waiting misses are woken when the fill arrives.
-     - performance test ``test_miss_stream_clean``, measured 0.718 lines per cycle against 0.70, passes
+     - fixed
+     - ``test_miss_stream_clean`` (target 0.70); ``test_mshr_mem[test_reuse_period]`` (mean reuse period at most 91 cycles)
    * - 13
      - Each port owns only 3 WDB slots against a slot round trip of 9 to 11 cycles, so one port reaches 0.82 on the 2:1 strobed hit mix. Ten ports writing the WDB directly would need ten writes per cycle.
      - target miss, infeasible RAM
      - A two-line data buffer per port at the slice, data credit returned at pick, and one WDB write per cycle at pick. At most 32 of the 64 misses can be fetch-merge writes.
-     - performance tests ``test_hit_mix_strobed`` (one port, 0.892 lines per cycle) and ``test_full_line_write_stream`` (0.500 lines per cycle), both pass
+     - fixed
+     - ``test_hit_mix_strobed`` (one writing port, target 0.85); ``test_full_line_write_stream`` (target 0.5)
    * - 14
      - Occupancy read, quota compare, victim choice and counter update in one T3 cycle take about 2.8 ns against 2.35 ns.
      - timing failure
      - The quota compare moves to T2 on registered counters, counting same-partition allocations in T3 and T4 as made, and the update is done in T4.
-     - ``make synth`` timing report of the tag pipe (see *Synthesis and layout*) and top test ``test_quota_back_to_back``, which passes
+     - fixed
+     - ``test_quota_back_to_back``; ``make synth UNIT=kn_tagpipe SIZE=layout``, which meets the clock (*Synthesis and layout*, section "Results"). The slice has not been timed on the current RTL.
    * - 15
      - Port p is answered by slice A (fills) and slice B (hits) at once. B runs out of credits to p while its bank keeps producing lines with nowhere to go.
      - lost data or forbidden stall
      - Each slice has a response FIFO of eight lines and eight acknowledgements, reserved in T4, bypassed when empty, and a full FIFO is a replay cause.
-     - top test ``test_two_slices_one_port``, passes at the layout size; its full-size twin runs in ``make test-full``
+     - fixed
+     - ``test_two_slices_one_port`` (layout size); ``test_two_slices_one_port_full`` (full size, ``make test-full``, passed on the RTL before the area changes)
    * - 16
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
      - build infeasible
      - ``make pnr`` lays the build out unit by unit from one config and SDC, each unit under about 40,000 cells, with the WDB and partition table in RAM.
-     - ``make pnr``, not run yet
+     - open: ``kn_csr``, ``kn_maint``, ``kn_ingress`` and ``kn_dist_rsp`` are signed off, some on older RTL. ``kn_mshr`` and ``kn_mem_wr`` are over the cell limit, the ``kn_data_bank`` layout failed at clock tree synthesis, and the other blocks and the logic that lies in no block have not been laid out
+     - ``make pnr`` (*Synthesis and layout*, sections "Layout blocks" and "Results")
 
 Second review
 =============
@@ -104,43 +123,50 @@ The second review walked the amended plan again. The plan held all six faults be
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 36 12 26 22
+   :widths: 4 30 10 24 12 20
 
    * - #
      - failing case
      - severity
      - fix
+     - state
      - covering test or run
    * - 1
      - Operation A to line X is replayed and younger B to X queues behind it. A is picked, meets a new hazard and is replayed again, now entering the queue behind B. B is ready first and commits before A, so a write and a read of X are applied out of order.
      - data corruption
      - Every operation keeps the age it got at its first pick until it commits. Replay rule 2 matches only older queue entries, and an entry is ready only when no older entry for its line is queued.
-     - tag-pipe unit tests ``storm_full_tables`` and ``pairs_same_line_and_set``, which check per-line age order on every commit, both pass; the pipeline Murphi model
+     - fixed
+     - ``test_tagpipe[storm_full_tables]`` and ``test_tagpipe[pairs_same_line_and_set]``, which check per-line age order at every commit; the pipeline Murphi model
    * - 2
      - A fill only gets bank cycles that the pipeline leaves free. A steady hit stream to its bank gives it none, so the MSHR never retires and the misses behind it starve.
      - hang
      - A fill that has waited 16 cycles asks ingress for one empty pick slot, which reaches the banks 6 cycles later and serves the oldest waiting fill. Fills wait at most about 24 cycles, and this enters the retirement bound.
-     - data unit test ``test_bank_flood_fill``, passes; the retirement proof of ``make formal``
+     - fixed
+     - ``test_data[test_bank_flood_fill]`` (the fill waits at most the starvation bound plus 8 cycles); the ``mshr`` retire proof of ``make formal``
    * - 3
      - A partition's quota is lowered, or its mask moved, while it holds lines. At its quota it may only replace its own lines, which keeps occupancy level, and lines outside the new mask are never its candidates. Occupancy never falls and its lines stay in ways it no longer owns.
      - isolation loss
      - A miss of a partition above its quota, or at its quota with no own line among the candidates but own lines elsewhere in the set, evicts one of its own lines (outside the mask first) and is served without allocation.
-     - top test ``test_quota_shrink_mask_move`` and tag-pipe unit test ``quota_shrink_and_mask_move``, both pass
+     - fixed
+     - ``test_quota_shrink_mask_move``; ``test_tagpipe[quota_shrink_and_mask_move]``
    * - 4
      - T4 reserves response FIFO entries for every response an operation will produce, misses included. Four pending misses hold all four entries for a memory round trip, so further misses and every hit replay.
      - target miss
      - T4 reserves entries only for operations answered without a fill. The fill merge takes an entry as it produces each response and waits when the FIFO is full, and meanwhile T4 reserves nothing, so the merge gets the next free entry.
-     - performance test ``test_miss_stream_clean_with_hits``, measured 0.707 lines per cycle against 0.70, passes; data unit test ``test_rsp_full_merge_wait``, passes
+     - fixed
+     - ``test_miss_stream_clean_with_hits`` (target 0.70); ``test_data[test_rsp_full_merge_wait]``
    * - 5
      - A partial write hit is acknowledged OKAY in T4, and its read-modify-write then finds an uncorrectable granule under its bytes. The port sees OKAY for a write stored with a failing granule.
      - protocol violation
      - A partial write hit is acknowledged after the ECC check of its RMW, with the resulting response, from an entry reserved in T4. Full-line write hits and write-arounds are still acknowledged in T4.
-     - top ECC test ``test_partial_write_uncorrectable``, passes
+     - fixed
+     - ``test_partial_write_uncorrectable`` (a partial write into a double-bit granule gets SLVERR); ``test_data[test_ecc]``
    * - 6
      - The slices' partition table copies are RAMs without reset. After reset they hold undefined masks, quotas and regulator settings until software writes every entry, so early traffic allocates in arbitrary ways and can be throttled at random.
      - data corruption, hang
      - During tag initialization every slice writes all 64 partition entries with the reset values before it returns any credit.
-     - reset test ``test_first_cycle_after_reset`` (random initial state, a request in the first cycle after initialization, default partition behaviour checked), passes at the layout size
+     - fixed
+     - ``test_tagpipe[basic_policy]`` (from random initial state, every victim of partition 0 checked against the reference, which holds the reset entry); ``test_first_cycle_after_reset`` (requests in the first cycle after initialization, data checked by the model). Neither reads a slice's partition entry directly.
 
 Found during design
 ===================
@@ -149,53 +175,62 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 36 12 26 22
+   :widths: 4 30 10 24 12 20
 
    * - #
      - failing case
      - severity
      - fix
+     - state
      - covering test or run
    * - 1
      - Five operations to one line meet in the tag pipeline while the MSHR table is full. Replay rule 1 as first written replays every younger operation to the line behind a replayed one, so each replay causes the next and the five replay one another forever.
      - hang
      - An operation replays for order only if an older operation to its line ahead of it in T4 or T5 replays, an older replay of its line is behind it (in T1, T2 or being picked), or an older entry for its line is in the replay queue.
-     - tagpipe unit test ``storm_full_tables``
+     - fixed
+     - ``test_tagpipe[storm_full_tables]`` (asserts that order replays and a full MSHR table were reached and that a secondary list reached 8 entries, and every operation commits)
    * - 2
      - Random read hits to one slice, one offered per cycle. A response FIFO entry is held from the T3 decision until the response leaves, five to six cycles later, so four entries carry at most about 0.8 lines per cycle against the 0.95 target.
      - target miss
      - The FIFOs hold eight lines and eight acknowledgements. The free counts shown to the tag pipe are capped by the room left in the fullest bank queue, counting the operations in T4 and T5, so an operation that reserves an entry never overflows a bank queue at any FIFO depth, which the checker asserts.
-     - performance test ``test_read_hits`` (1.000 lines per cycle) and data unit test ``test_rsp_full_merge_wait``, both pass
+     - fixed
+     - ``test_read_hits`` (target 0.95); ``test_data[test_rsp_full_merge_wait]``; ``test_data[test_hit_throughput]``
    * - 3
      - Four MSHRs whose fills fail while ingress takes three cycles to accept each fill-error invalidation. The invalidations were offered lowest index first, so entry 3 waited forever while entries 0 to 2 failed again and again.
      - hang
      - Waiting invalidations are offered round-robin.
-     - bounded run of the MSHR retirement harness with a slow ingress; retirement proof of ``make formal``
+     - fixed; no test
+     - No test runs kn_mshr with an ingress slower than two cycles per invalidation, so the round-robin pick is not exercised against the fault. The ``mshr`` retire proof of ``make formal`` assumes an invalidation taken within 2 cycles, which ``kn_slice_chk.a_inval_accept`` asserts in every top-level test and ``test_ingress[test_inval_bound]`` checks at ingress.
    * - 4
      - A memory that holds its AR, AW and W ready high. The memory master popped its request queues on ready alone, so empty queues were popped and requests were lost or repeated.
      - lost request
      - The queues pop on the handshake only.
-     - top test ``test_smoke_every_port_every_slice``
+     - fixed
+     - ``test_smoke_every_port_every_slice`` (memory models without stalls hold ready high, as in most top-level tests)
    * - 5
      - A fill-merge walk of one element whose pop falls in the cycle the next walk starts. The merge info switched to the new entry in that cycle, so the first fill was written into the second entry's row.
      - data corruption
      - The merge info always shows the entry being walked.
-     - top tests ``test_bursts`` (strobes) and ``test_errors`` (reset in mid-traffic)
+     - fixed
+     - ``test_data[test_fill_merge]`` (back-to-back fills whose walks start at most 2 cycles apart, every merged line checked in the bank); ``test_bursts[bursts_strobes]`` and ``test_errors[errors_reset_mid_traffic]``, where the timing of the walks is not recorded
    * - 8
      - The register block holds an ECC injection request until the slice reports it applied, one cycle after the flip. The data unit re-armed on the held request, so one request flipped bits in every data write until the register block dropped it, and a second injection landed on the wrong line.
      - test escape
      - Applying a flip clears the armed flag, and the same request cannot arm it again until it is dropped.
-     - data unit test ``test_inject_held_once`` and top test ``test_partial_write_uncorrectable``, both pass
+     - fixed
+     - ``test_data[test_inject_held_once]``; ``test_tagpipe[inject_request_held]``; ``test_csr[inject_during_flip-layout]`` and ``test_csr[inject_during_flip-full]``; ``test_partial_write_uncorrectable``
    * - 6
      - A write in T4 replays on a full response FIFO after the operation in T3, to another line of the same set, has already decided on the tag state that the write would have left. That operation evicts a line the way never held and writes stale data to memory.
      - data corruption
      - When T4 overturns its commit, the operation in T3 in the same set replays too, with an age compare so that the two cannot replay each other forever. In the RTL a decision is final once it is registered into T4 and the response FIFO entry it counted on is kept for it, so the overturn cannot arise.
-     - pipeline Murphi model (``make model``) and tag-pipe unit test ``t4_replay_overturns_t3``, which passes
+     - fixed
+     - the pipeline Murphi model (``make model``); ``test_tagpipe_models[t4_replay_overturns_t3]``
    * - 7
      - A miss waiting for an MSHR replays in the cycle after the fill that should wake it, and no later event comes, so it waits forever.
      - hang
      - Waits for an MSHR, a write-back entry or a tracking entry are levels taken from the free counts, and a waiter is woken while the free entries outnumber the older waiters for the resource. The line and set causes are woken by events, and a push takes the events of its own cycle and the two before it, which covers the time since the T2 lookup.
-     - pipeline Murphi model (``make model``) and tag-pipe unit test ``mshr_wake_after_fill`` (the miss swept across every offset from the fill), which passes
+     - fixed
+     - the pipeline Murphi model (``make model``); ``test_tagpipe_models[mshr_wake_after_fill]`` (the miss swept across every offset from the fill)
 
 Review of the pipelined data path and the table changes
 =======================================================
@@ -204,188 +239,220 @@ A third review walked the later changes to *Knighton-LLC microarchitecture* and 
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 36 12 26 22
+   :widths: 4 30 10 24 12 20
 
    * - #
      - failing case
      - severity
      - fix
+     - state
      - covering test or run
    * - 1
      - WAY_POWER clears bit 3 while way 3 of set s holds dirty line X. The tag pipe counts way 3 as off from the first cycle of the power-down and a lookup blanks an off way, so a read of X that looks up set s before the flush has reached it misses. It allocates X in another way and returns the older bytes from memory, and the flush later writes the dirty copy, so X lives in two ways and the cached copy is stale. The interface specification says the line still hits until the flush reaches its set.
      - data corruption
      - The RTL already does this. ``kn_maint`` raises the way's power-down only after the flush and its B responses, and the tag pipe counts the way as off from then until its rewrite walk has written the last set. During the flush the way only leaves the allocation mask. The plan text was loose and now says so.
-     - top test with dirty lines in a way that is powered down, reading and writing those lines while the flush walks, checked against the model and by a memory compare after a clean of all lines; top-level test ``test_power_down_dirty_way``
+     - fixed in the plan text; the RTL already behaved so
+     - ``test_power_down_dirty_way`` (asserts that reads of the way's lines hit the dirty copy before the flush reached them and that the flush wrote the way's lines to memory, data checked by the model and the final memory compare); ``test_maint[power_down_and_up-s4_i2]`` and ``test_maint[power_down_and_up-layout_i1]``
    * - 2
      - The MSHR table is full of streaming read misses and six more misses wait in the replay queue. The memory answers a run of these fills with DECERR. Each failed entry counts as free from the moment its fill is accepted, so all six waiters are woken, but a failed entry retires only after its fill-error invalidation has been picked. Each woken miss finds no free MSHR in T3, replays and is ready again about five cycles after its pick, so the six take every pick slot. Ready replays outrank fill-error invalidations, so no invalidation is picked, no entry retires and the slice hangs.
      - hang
      - The replay queue counts a filled entry as free for the wake only when the fill is accepted good, and drops it at retirement only for an entry whose merge ended good. A failed entry counts only from its retirement, through the MSHR free count.
-     - tag-pipe unit test ``fill_errors_with_mshr_table_full`` (eight MSHRs, 24 misses, every fill failing, every operation committed), which hangs on the earlier RTL and passes; the slice checker bounds the wait of every fill-error invalidation at ingress. Top-level test ``test_fill_errors_mshr_full``.
+     - fixed
+     - ``test_tagpipe[fill_errors_with_mshr_table_full]`` (eight MSHRs, 24 misses, every fill failing, every operation committed), which hung on the earlier RTL; ``test_fill_errors_mshr_full`` (64 DECERR reads among 96 to 128 misses, misses waiting while 64 memory reads are outstanding); ``kn_slice_chk.a_inval_accept``
    * - 3
      - Eight partial write hits to one row of bank 0 each wait for the row write before them, so bank 0's queue is full and the line count shown to T3 is capped to 0 while the line FIFO holds nothing. A read hit to bank 1 from another port sees no free line in T3 and replays on a full response FIFO. That cause is woken only when an entry is freed, and no line entry is held, so the read stays queued after the writes have drained until some later read of the slice is answered. When no further read comes, its ROB slot never fills and its ARID hangs.
      - hang
      - A full response FIFO wait is also a level. Its waiter is woken while the shown count of the kind it needs (line or acknowledgement) is positive and no merge holds the FIFO.
-     - tag-pipe unit test ``response_count_raised_without_free`` (line and acknowledgement counts capped to zero, hits replayed, caps lifted with no entry freed), which hangs on the earlier RTL and passes; ``kn_replay_q_chk`` bounds the wait of such a waiter at 32 cycles. Top-level test ``test_read_hit_behind_locked_bank``.
+     - fixed
+     - ``test_tagpipe[response_count_raised_without_free]``, which hung on the earlier RTL; ``kn_replay_q_chk.a_level_wake_bounded`` (32 cycles); ``test_read_hit_behind_locked_bank``, which did not reproduce the hang on the earlier RTL
    * - 4
      - Partial write hits to one row of bank 0 hold all eight acknowledgement entries, reserved in T4, while each waits in the queue for the row write before it. A fill merge walk has answered a read secondary and reaches a write secondary just as the row lock is released. The walk waits for an acknowledgement entry, and because it holds a write that may read the WDB, the partial write at the bank head may not issue. Only those partial writes can free an acknowledgement entry, so the merge and the bank wait for each other for good.
      - hang
      - One acknowledgement entry is kept that only the fill merge may take, so T3 is shown at most seven, which the checker asserts. The line side needs no reserve because read hits do not read the WDB.
-     - data unit test ``test_ack_reserve_merge`` (a stream of partial write hits to one row of bank 0 that keeps its queue filled behind the row lock, a merge walk of a read and then a write secondary started at twelve offsets over the lock period, every request answered within a 400-cycle watchdog), which passes and hangs without the fix. Top-level test ``test_merge_walk_beside_locked_row``, which hung on the earlier RTL.
+     - fixed
+     - ``test_data[test_ack_reserve_merge]`` (merge walks started at twelve offsets over the lock period, every request answered within a 400-cycle watchdog), which hangs without the fix; ``test_merge_walk_beside_locked_row``, which hung on the earlier RTL
    * - 5
      - Port 0 makes an exclusive read with ARID 1 of line X, which misses, and then one of line Z in the same slice, which hits. Z sets the pair's monitor in T4, and when X's MSHR retires with a good fill its deferred set moves the monitor back to X. An exclusive write of Z with AWID 1, sent after both reads have returned, gets OKAY and writes nothing, and an exclusive write of X would get EXOKAY and be performed, although the last exclusive read of the pair was of Z.
      - protocol violation
      - The pair of each deferred set is kept in flops with a pending flag per MSHR, and T3 replays an exclusive read or write of a pair that has a deferred set pending in the slice (in the table, T4 or T5) until a retirement.
-     - tag-pipe unit test ``exclusive_deferred_set_then_hit`` (the pair's monitor must end on Z, then exclusive writes of Z and X checked against the reference), which fails on the earlier RTL and passes; ``kn_tagpipe_chk`` asserts that the monitor sets of a pair follow the commit order of their requests. Top-level test ``test_exclusive_miss_then_hit_same_id``.
+     - fixed
+     - ``test_tagpipe[exclusive_deferred_set_then_hit]``, which failed on the earlier RTL; ``kn_tagpipe_chk`` (monitor sets of a pair follow the commit order of their requests); ``test_exclusive_miss_then_hit_same_id``, which failed on the earlier RTL
    * - 6
      - After reset the hit and miss count RAM of a slice and its status copy hold whatever their cells came up with, because initialization writes only the tag entries and the partition table copy. A read of MON_HITS or MON_MISSES for a partition with no traffic since reset returns that value instead of 0, and every later count is added to it.
      - wrong register value
      - The RTL already does this. ``kn_repl`` writes every row of both copies to zero in the first 64 cycles after reset, within the tag initialization. The plan text did not say so and now does.
-     - reset test from random initial state that reads MON_HITS and MON_MISSES of every partition before any traffic and again after a short stream, checked against the model; top-level test ``test_monitor_counts_after_reset``
+     - fixed in the plan text; the RTL already behaved so
+     - ``test_monitor_counts_after_reset`` (MON_HITS and MON_MISSES of all 64 partitions of every slice before any traffic and after a short stream, after the first reset and after a reset in mid-traffic, checked against the model)
    * - 7
      - Port 1 holds a monitor on line X, X is evicted, and a partial write from port 2 misses on X and allocates an MSHR with a deferred clear. The MSHR retires with a good fill in cycle r and the clear is made in the T4 slot of cycle r + 1. An exclusive write of X from port 1, picked in cycle r - 1, looks up the monitors in T2 in cycle r + 1 before the clear is written and finds X no longer pending. In cycle r + 2 its T3 check is corrected against the operations in T4 and T5, and neither of them is the deferred update, so the write gets EXOKAY and is performed after a write from another port, where the specification requires it to fail. A deferred set leaves the same one-cycle hole and makes an exclusive write fail that should succeed.
      - protocol violation
      - The RTL already does this. ``kn_atomic`` copies the update made in the T4 slot into its T5 record whether it is the operation's own or the deferred one, and the T3 check of cycle r + 2 corrects against that record.
-     - tag-pipe unit test ``exclusive_write_across_deferred_update`` (an exclusive write whose first lookup is swept across the retirement of an MSHR with a deferred clear or set and falls at r + 1 and r + 2 among other offsets, checked against the reference; the unit testbench never retires an entry within three cycles of a lookup of its line, so r - 2 to r are not reached), which passes on the earlier RTL as well; ``kn_tagpipe_chk`` asserts that an exclusive write is performed exactly when its pair holds a monitor on its line. Top-level test ``test_exclusive_write_across_retirement``.
+     - not a fault; the RTL already behaved so
+     - ``test_tagpipe[exclusive_write_across_deferred_update]`` (first lookups at r + 1 and r + 2 among other offsets, r - 2 to r not reached); ``kn_tagpipe_chk`` (an exclusive write is performed exactly when its pair holds a monitor on its line); ``test_exclusive_write_across_retirement``, which did not show the fault on the earlier RTL
 
 Review of the fault fixes and the data path timing change
 =========================================================
 
-A fourth review walked the RTL changes made after the third review against *Knighton-LLC interface* and *Knighton-LLC microarchitecture*. It covered the replay queue's wakes after failed fills and on the response counts, the deferred monitor set held per MSHR with its pair replay, the reservations and T3 order corrections taken from the order matrix, the T3 free count of ``kn_mshr`` with the entry retiring in that cycle, the retiring head of the fill queue, the acknowledgement entry kept for the fill merge, the fill pick from registered state with the bank write data loaded on every pick, the queue heads judged apart from the T5 operation, the tag-only line address in the bank queues and stages, and the unit constraint that references the port delays to a register's clock pin. The cases below were walked cycle by cycle through the RTL as merged, and none of them gave a fault, so no change here waits for a fix and the README lists none. No synthesis, layout, proof or mutant run was made for this review. The constraint change was read only, and whether its single reference pin stays within the 30 ps minimum delay depends on the skew of a clock tree that has not been built for the units concerned. One behaviour changed without a fault: a miss that replays on a full MSHR table for the first time reaches the reservation one cycle later than it did with ages, so a younger miss can take an entry freed in that cycle, and the waiter keeps the next one. No new test was written, because no case failed. On the merged RTL the throughput and latency tests of ``test_perf`` gave the figures that the README lists, and the top-level tests of the third review's cases 2, 4 and 5 (``test_fill_errors_mshr_full``, ``test_merge_walk_beside_locked_row``, ``test_exclusive_miss_then_hit_same_id``), still marked as expected failures, passed. Runs of the random tests on seeds outside the test list also passed on the merged RTL: ``all_features`` at the layout size on seeds 41, 42 and 43, ``random_hot_lines`` on seed 42 and ``random_long`` on seed 44.
+A fourth review walked the RTL changes made after the third review against *Knighton-LLC interface* and *Knighton-LLC microarchitecture*. It covered the replay queue's wakes after failed fills and on the response counts, the deferred monitor set held per MSHR with its pair replay, the reservations and T3 order corrections taken from the order matrix, the T3 free count of ``kn_mshr`` with the entry retiring in that cycle, the retiring head of the fill queue, the acknowledgement entry kept for the fill merge, the fill pick from registered state with the bank write data loaded on every pick, the queue heads judged apart from the T5 operation, the tag-only line address in the bank queues and stages, and the unit constraint that references the port delays to a register's clock pin. The cases below were walked cycle by cycle through the RTL as merged, and none of them gave a fault, so no change here waits for a fix and the README lists none. No synthesis, layout, proof or mutant run was made for this review. The constraint change was read only, and whether its single reference pin stays within the 30 ps minimum delay depends on the skew of a clock tree that has not been built for the units concerned. One behaviour changed without a fault: a miss that replays on a full MSHR table for the first time reaches the reservation one cycle later than it did with ages, so a younger miss can take an entry freed in that cycle, and the waiter keeps the next one. No new test was written, because no case failed. On the merged RTL the throughput and latency tests of ``test_perf`` gave the figures that the README lists, and the top-level tests of the third review's cases 2, 4 and 5 (``test_fill_errors_mshr_full``, ``test_merge_walk_beside_locked_row``, ``test_exclusive_miss_then_hit_same_id``), then still marked as expected failures, passed. Runs of the random tests on seeds outside the test list also passed on the merged RTL: ``all_features`` at the layout size on seeds 41, 42 and 43, ``random_hot_lines`` on seed 42 and ``random_long`` on seed 44.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 36 12 26 22
+   :widths: 4 30 10 24 12 20
 
    * - #
      - case walked
      - severity if it failed
      - outcome
+     - state
      - covering test or run
    * - 1
      - The merge of entry 5 ends good in cycle c while entry 2 waits to retire, so only entry 2 retires in c and entry 5 retires later. T3 counted entry 5 as free in c. If the count were too high by one, the miss allocating in T4 in cycle c + 1 would take a live entry.
      - data corruption
      - None needed. A good merge result always makes a retirement in its cycle, whichever entry is picked, so the registered count of cycle c + 1 equals what T3 saw, and the allocation takes the lowest free entry (entry 2 here).
-     - found by reading only; ``kn_mshr_chk`` and the miss stream tests at the ports
+     - not a fault; no test
+     - found by reading only. ``kn_mshr_chk.a_alloc_free`` (no allocation of a live entry) is bound in every MSHR unit and top-level test, but no test is known to place the case.
    * - 2
      - The fill queue is full and its head retires in cycle c, in which a new walk starts. If the walk could push before the slot is free, a queued line would be overwritten.
      - data corruption
      - None needed. The walk pops its first secondary in c + 1 and pushes its line in c + 2 at the earliest, and the slot is free from c + 1.
-     - found by reading only; ``kn_fill_merge_chk``
+     - not a fault; no test
+     - found by reading only. ``kn_fill_merge_chk.a_push_free_slot`` and ``a_room`` are bound in the data unit and top-level tests, but no test is known to place the case.
    * - 3
      - The merge takes an acknowledgement entry when two are free, so one is left. The count shown to T3 is held at one while T3 could have reserved in the cycle before, and a partial write hit in T3 then takes the entry kept for the merge. If the partial writes could hold all eight entries this way, the hang of the third review's case 4 would return.
      - hang
      - None needed. The count is held at one only right after a merge take, and the merge's own entry is freed when its acknowledgement is sent, so T3 holds at most seven entries. Once the merge waits, the count is not held and the next free entry goes to the merge.
-     - found by reading only; data unit test ``test_ack_reserve_merge``
+     - not a fault; no test
+     - found by reading only. ``test_data[test_ack_reserve_merge]`` runs merges beside partial write hits that hold the acknowledgement entries, with ``kn_data_chk.a_ack_merge_reserve`` and ``a_ack_shown_leaves_merge_entry`` bound; whether the held count occurred is not recorded.
    * - 4
      - A fill of bank 1 is picked in a cycle in which the issued operation reads bank 1, so the fill loads the bank's write data register but does not write. If a write command of another source relied on that register later, it would write the fill's line.
      - data corruption
      - None needed. The register drives only the command loaded in the same cycle, and every write source (read-modify-write, full-line write, fill) loads it in the cycle it is picked.
+     - not a fault; no test
      - found by reading only
    * - 5
      - The oldest fill waits for bank 0, which a stream of read hits reads in every cycle, while a younger fill of bank 1 could be written. The younger fill now waits behind it.
      - lost throughput
      - None needed. Every waiting fill counts its own wait, and the oldest starved fill takes its bank ahead of the reads, so the younger fill waits at most until the older one has written, which is within the bound of about 24 cycles, or starves and takes its own bank. The miss stream and hit mix figures are unchanged.
-     - ``pytest dv/top/test_perf.py -k "not full"``: 0.718, 0.707 (with hits), 0.695 (dirty), 0.905 (hit mix), 1.000 (read hits), 13 cycles
+     - not a fault
+     - the performance tests ``test_miss_stream_clean``, ``test_miss_stream_clean_with_hits``, ``test_miss_stream_dirty``, ``test_hit_mix_strobed``, ``test_read_hits`` and ``test_hit_latency``, whose figures are in *Knighton-LLC verification plan*, section "Performance"
    * - 6
      - Entry 7 retires after a good fill with a deferred set for pair (port 0, ID 1) and is allocated in the same cycle by an exclusive read miss of pair (port 1, ID 3). If the allocation lost to the retirement, or the retirement read the new pair, the monitor would be set for the wrong pair and pair (port 1, ID 3) would not replay its exclusive accesses.
      - protocol violation
      - None needed. ``kn_atomic`` applies the allocation after the retirement, and the deferred update is registered from the flags and pair of the old entry.
-     - found by reading only; tag-pipe unit test ``exclusive_deferred_set_then_hit``
+     - not a fault; no test
+     - found by reading only. ``test_tagpipe[exclusive_deferred_set_then_hit]`` runs deferred sets, but no test allocates a retiring entry to another pair in the same cycle.
    * - 7
      - An exclusive write finds its pair's deferred set pending and replays as a monitor wait, which is woken only by a retirement. If the retirement came before the push's event window, the write would never be woken.
      - hang
      - None needed. The pending flag is read in T2 one cycle before T3, so the retirement falls no earlier than that cycle, which is the oldest cycle of the window that the push in T4 takes.
-     - found by reading only; tag-pipe unit test ``exclusive_write_across_deferred_update``
+     - not a fault
+     - ``test_tagpipe[exclusive_deferred_set_then_hit]``, which asserts that exclusive accesses waited for a deferred set and that every operation commits
    * - 8
      - The replay queue's flag of a good merge per MSHR is not cleared when the entry is allocated again. If a later life of the entry retired on the stale flag after a failed fill, the count of filled entries would drop below zero and wake MSHR waiters for good.
      - hang
      - None needed. Every retirement follows a merge result of the same life, which rewrites the flag, and the fill and the merge result carry the same response.
-     - found by reading only; tag-pipe unit test ``fill_errors_with_mshr_table_full``
+     - not a fault
+     - ``test_fill_errors_mshr_full``, where entries of good fills are reused by a run of 64 failing fills, with ``kn_replay_q_chk.a_filled_no_underflow`` bound
    * - 9
      - The error record of a victim read or a clean takes the low bits of its line from the operation's set. If that set differed from the line's own set bits, the record would name another line.
      - wrong register value
      - None needed. T4 builds the data line from the tag and the set of the operation, or takes the operation's line, and the set is always the low bits of that line.
-     - found by reading only; data unit test ``test_err_record_line``
+     - not a fault; no test
+     - found by reading only. ``test_data[test_err_record_line]`` checks the line of a read's record only, and no test reads the logged address of a victim read or a clean.
 
 Review of the one-record MSHR repair lookup
 ===========================================
 
-A later change replaced the sixteen pending-way records that ``kn_mshr`` gave the tag pipeline with one repair record per lookup. T2 names its uncorrectable ways, ``kn_mshr`` takes the set match a cycle early and returns the record of the lowest uncorrectable pending way, and a lookup that leaves another such way replays at once to repair it on a later pass. We walked the cases below cycle by cycle through ``kn_mshr``, ``kn_tagpipe`` (T2 rebuild and the left-over ways), ``kn_tp_correct``, ``kn_tp_decide``, ``kn_tp_errors`` and the immediate wake of ``kn_replay_q`` as merged, against *Knighton-LLC interface*, section "ECC at the ports", and *Knighton-LLC microarchitecture*. The cases with a new unit test were run on the tag-pipe testbench, whose reference model predicts each commit. That testbench answers the MSHR lookup from a Python table, so the RTL of ``kn_mshr`` is exercised only by the MSHR unit tests and at the top level, where the new test ``tag_double_several_pending_ways`` puts two and then three uncorrectable pending ways into one set. A repair replay is ready in the cycle after its push and is picked there unless an older replay is ready or an older entry of its line is queued, which gives the five cycles between passes that the tests measured. Three cases fail on the merged RTL, and their tests are kept as expected failures. Case 8 comes from the change, while cases 11 and 12 come from the occupancy update of lost ways, which the change left as it was. On the merged RTL, seven new tag-pipe tests gave four passes and the three expected failures. The 21 earlier tag-pipe tests, the two replay-queue tests, the eight MSHR unit tests and the top-level tests ``tag_double_several_pending_ways`` and ``tag_double_pending_then_read`` passed, each on its one listed seed. No RTL was changed for the review itself, and no synthesis, layout, proof or mutant run was made for it. Cases 8 and 11 were then fixed (see their rows), and their tests pass. Case 12 has no fix and keeps its expected failure. With the fix of case 8, ``kn_mshr`` misses the clock by 34.4 ps on the repair path from the named ways to the repair record (``make synth UNIT=kn_mshr SIZE=layout``).
+A later change replaced the sixteen pending-way records that ``kn_mshr`` gave the tag pipeline with one repair record per lookup. T2 names its uncorrectable ways, ``kn_mshr`` takes the set match a cycle early and returns the record of the lowest uncorrectable pending way, and a lookup that leaves another such way replays at once to repair it on a later pass. We walked the cases below cycle by cycle through ``kn_mshr``, ``kn_tagpipe`` (T2 rebuild and the left-over ways), ``kn_tp_correct``, ``kn_tp_decide``, ``kn_tp_errors`` and the immediate wake of ``kn_replay_q`` as merged, against *Knighton-LLC interface*, section "ECC at the ports", and *Knighton-LLC microarchitecture*. The cases with a new unit test were run on the tag-pipe testbench, whose reference model predicts each commit. That testbench answers the MSHR lookup from a Python table, so the RTL of ``kn_mshr`` is exercised only by the MSHR unit tests and at the top level, where the new test ``test_tag_double_several_pending_ways`` puts two and then three uncorrectable pending ways into one set. A repair replay is ready in the cycle after its push and is picked there unless an older replay is ready or an older entry of its line is queued, which gives the five cycles between passes that the tests measured. Three cases fail on the merged RTL, and their tests are kept as expected failures. Case 8 comes from the change, while cases 11 and 12 come from the occupancy update of lost ways, which the change left as it was. On the merged RTL, seven new tag-pipe tests gave four passes and the three expected failures. The 21 earlier tag-pipe tests, the two replay-queue tests, the eight MSHR unit tests and the top-level tests ``test_tag_double_several_pending_ways`` and ``test_tag_double_pending_then_read`` passed, each on its one listed seed. No RTL was changed for the review itself, and no synthesis, layout, proof or mutant run was made for it. Cases 8 and 11 were then fixed (see their rows), and their tests pass. Case 12 has no fix and keeps its expected failure. With the fix of case 8, ``kn_mshr`` misses the clock by 34.4 ps on the repair path from the named ways to the repair record (``make synth UNIT=kn_mshr SIZE=layout``).
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 36 12 26 22
+   :widths: 4 30 10 24 12 20
 
    * - #
      - case walked
      - severity if it failed
      - outcome
+     - state
      - covering test or run
    * - 1
      - A read miss finds ways 0 and 1 of its set uncorrectable, each holding a pending line. In T2 of cycle c, ``kn_mshr`` returns the record of way 0, which is rebuilt, and only way 0's error goes on to T3. T3 replays the read (cause code of the error FIFO wait), and T4 writes back way 0 and pushes a record that names only way 0. The read is woken at once and looks up the set again in cycle c + 5, finds way 0 clean and rebuilds way 1.
      - lost write
      - None needed. The second pass commits as a miss that allocates, and each way is reported once.
-     - tag-pipe unit test ``tag_errors_two_pending_ways`` (checked to give one replay and the events in way order); top-level test ``tag_double_several_pending_ways``
+     - not a fault
+     - ``test_tagpipe[tag_errors_two_pending_ways]`` (one replay, events in way order); ``test_tag_double_several_pending_ways``
    * - 2
      - As in case 1 with three pending ways 0, 1 and 2, found by a partial write to the line in way 1. On the first pass way 1 cannot hit, because T2 removes every uncorrectable way from the hit, and the pass replays before any append.
      - lost write
      - None needed. The second pass rebuilds way 1 and hits it, and the third commits the write as a secondary of way 1's MSHR.
-     - tag-pipe unit test ``tag_errors_three_pending_ways`` (checked to write the line of way 1 and replay twice); top-level test ``tag_double_several_pending_ways``
+     - not a fault
+     - ``test_tagpipe[tag_errors_three_pending_ways]`` (writes the line of way 1, two replays); ``test_tag_double_several_pending_ways``
    * - 3
      - Pending ways 1 and 2 are uncorrectable, and so is way 0, which holds no pending line. A pass that leaves way 2 over carries only way 1's error into T3, so way 0 is neither invalidated nor reported nor removed from occupancy on that pass.
      - lost write, wrong register value
      - None needed. The last pass invalidates way 0, reports it and answers the read with SLVERR.
-     - tag-pipe unit tests ``tag_errors_pending_and_lost_ways`` (checked) and ``repair_passes_with_event_fifo_full``
+     - not a fault
+     - ``test_tagpipe[tag_errors_pending_and_lost_ways]``; ``test_tagpipe_repair[repair_passes_with_event_fifo_full]``
    * - 4
      - The read of case 3 arrives while the error log is not ready and the correctable errors found by four earlier reads hold the event path, so its passes find the FIFO full. The FIFO wait is taken ahead of the left-over way, so a held pass writes nothing and replays with the same cause until the log drains.
      - lost error event, hang
      - None needed. After the log drains, the passes go on, every way is reported exactly once and the read gets SLVERR.
-     - tag-pipe unit test ``repair_passes_with_event_fifo_full``, which passes
+     - not a fault
+     - ``test_tagpipe_repair[repair_passes_with_event_fifo_full]``
    * - 5
      - An operation in T3 has way 1 left over while the operation in T4 writes way 1 of the same set. An older repairing pass cannot be that writer, because it saw no error that the younger one does not also see and so rebuilds the same lowest way. Only the fill invalidation of way 1's MSHR can write it.
      - lost write
      - None needed. T3 takes the entry written in T4 and drops its error. The registered left-over flag still makes the operation replay, which costs one extra pass.
+     - not a fault; no test
      - found by reading only
    * - 6
      - Ways 0 and 1 are uncorrectable and pending, and the fill of way 1 fails. Its invalidation checks only way 1. The MSHR still holds the entry and returns its record, so way 1 is rebuilt, which takes its partition from the MSHR, and is invalidated without a replay. The invalidation reports nothing.
      - wrong register value, hang
      - None needed. A later read miss in the set repairs way 0 in one pass, reports it once and allocates, and occupancy matches the tags. The reference model drops every error of the set at a fill invalidation, so this test checks the events itself.
-     - tag-pipe unit test ``repair_fill_invalidation_beside_pending_way``, which passes
+     - not a fault
+     - ``test_tagpipe_repair[repair_fill_invalidation_beside_pending_way]``
    * - 7
      - A scrub step of way 2 in a set whose ways 0 and 1 are uncorrectable and pending.
      - lost write
      - None needed. The step replays once, repairs both ways, reports both and then commits. Maintenance walks by line take the same path, which was read and not run.
-     - tag-pipe unit test ``repair_passes_scrub_step``, which passes
+     - not a fault; maintenance walks by line not run
+     - ``test_tagpipe_repair[repair_passes_scrub_step]``
    * - 8
      - Ways 0 and 1 are uncorrectable and pending, and a read miss of another line in the set looks them up in T2 in cycle 41. The first pass repairs way 0. In the test, way 1's MSHR is then given its fill at once and retires in cycle 43, and the second pass looks up the set in cycle 46, where way 1 is no longer pending. That pass invalidates way 1 with the writes merged into its line and answers the read with SLVERR. *Knighton-LLC interface* promises the outcome that the read would have had with both ways repaired at once, which is a miss that allocates with both lines kept. The window is five cycles with no other replay waiting and longer behind older replays. The exposure before any lookup, which *Knighton-LLC microarchitecture* names, is a different case (a pending tag that fails and is never looked up before its MSHR retires).
      - lost write, wrong response
      - Fixed. ``kn_mshr`` holds back the retirement of every entry whose way a T2 lookup names as uncorrectable, the rebuilt one and those left over, and releases it when the tag pipe writes the rebuilt way of the entry's record in T4. A lookup in the cycle of the retirement blocks it at once. Held cycles are not counted by the retirement bound of ``kn_mshr_chk``, and the proof harness names no uncorrectable way, so the proved bound of 153 cycles holds only for entries that are never held (see *Knighton-LLC microarchitecture*, section "Data array and ECC"). In the test, way 1's MSHR is ready to retire in cycle 43 and retires in cycle 48, in the T4 of the second pass, and the read allocates. The exposure before any lookup is not closed. It would need a tag rewrite or check at every fill or retirement, each of which takes a pick slot, so a miss stream of 0.70 lines per cycle in a slice would need 1.4 picks per cycle.
-     - tag-pipe unit test ``repair_retire_between_passes``, which passes. Its check that way 1's MSHR retires between the passes became a check that it is ready to retire there and retires after the second pass. MSHR unit test ``test_repair_hold`` runs the hold in the RTL of ``kn_mshr``. The hold does not yet meet the layout targets: ``make synth UNIT=kn_mshr SIZE=layout`` gave 40,129 cells, against the limit of 40,000, and a worst slack of -34.4 ps, on the path from the named ways through the repair select to the record.
+     - fixed
+     - ``test_tagpipe_repair[repair_retire_between_passes]`` (way 1's MSHR is ready to retire between the passes and retires after the second one); ``test_mshr_mem[test_repair_hold]`` runs the hold in the RTL of ``kn_mshr``. The hold does not meet the layout targets: ``make synth UNIT=kn_mshr SIZE=layout`` gave 40,129 cells, against the limit of 40,000, and a worst slack of -34.4 ps, on the path from the named ways through the repair select to the record.
    * - 9
      - The set match of ``kn_mshr`` is registered at the end of T1. We checked it in a cycle with an allocation in T4 and a retirement, and in the first cycles after reset. The allocated entry takes its match from the allocation record and a retiring entry drops out through its next valid bit. The allocation index is never a retiring entry, because it is taken from entries that are free at the start of the cycle. The T2 operation is always the T1 operation of the cycle before, and the match flops and valid bits reset to zero.
      - lost write
      - None needed. The registered match equals the T2 compare of the table in every cycle.
-     - ``kn_mshr_chk`` assertion ``a_pending_ways`` in the MSHR unit tests. Their lines fall in different sets, so no set there ever holds two pending ways.
+     - not a fault; no test
+     - ``kn_mshr_chk.a_pending_ways`` in the MSHR unit tests, whose lines fall in different sets, so no set there holds two pending ways
    * - 10
      - Two MSHRs hold the same set and way, so the repair select would merge two tags.
      - lost write
      - None needed. A victim is never a pending way (the ways pending in T2, with the way allocated in T4), and a failed entry keeps its way pending until it retires, which is no earlier than the cycle its invalidation commits.
-     - found by reading only; ``kn_mshr_chk`` assertion ``a_repair_record`` checks that one entry owns the record
+     - not a fault; no test
+     - found by reading only. ``kn_mshr_chk.a_repair_record`` checks that one entry owns the record.
    * - 11
      - Two full-line writes allocate ways 0 and 1 of set 5 and both tags then take double-bit flips in the tag field. A read of a third line in the set finds both, gets SLVERR and invalidates both. ``kn_tp_decide`` has one decrement for a lost way, taken from the lowest, so the occupancy of partition 0 falls by one while its lines fall by two.
      - wrong register value, quota error
      - Fixed. T2 keeps only the lowest lost way in the errors it passes to T3 and replays at once while another lost way is left, like a left-over pending way. Each pass then invalidates, reports and counts one lost way, and the last one answers the read with SLVERR.
-     - tag-pipe unit test ``two_lost_ways_occupancy``, which passes
+     - fixed
+     - ``test_tagpipe_repair[two_lost_ways_occupancy]``
    * - 12
      - A full-line write of partition 0 allocates way 0 of set 5, and the tag takes a double-bit flip at codeword bits 5 and 21, so partition bit 2 is inverted. The read that finds the way invalidates it, but the decrement takes the partition from the uncorrectable codeword. By reading, partition 4 is decremented, and the test shows that partition 0 keeps the line in its count.
      - wrong register value, quota error
      - Not fixed. This behaviour comes from before the change. We found no fix within the tag code, because an uncorrectable codeword gives no partition that can be trusted.
-     - tag-pipe unit test ``lost_way_partition_bits_flipped``, where ``a_occupancy_matches_tags`` fails. It is marked as an expected failure.
+     - open: no codeword-independent source of the partition exists
+     - ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked as a strict expected failure, because ``kn_tagpipe_chk.a_occupancy_matches_tags`` fails
    * - 13
      - Forward progress of the immediate wakes under many errors. Every pass that is not held by the event FIFO writes back the way it rebuilds, and forwarding and the T4 correction only remove errors. The uncorrectable pending ways of the set therefore fall by one on each such pass. A held pass waits for the log, and only a new error can add a way. An operation takes at most one pass per such way plus its held passes, so no operation can livelock.
      - hang
      - None needed. In the test, six reads of other lines in a set with three such ways, picked back to back, all committed within 14 cycles, with four repair replays among them.
-     - tag-pipe unit test ``repair_passes_many_readers``, which passes
+     - not a fault
+     - ``test_tagpipe_repair[repair_passes_many_readers]``
 
 Review of the tag-pipeline T2/T3 split
 ======================================
@@ -398,107 +465,127 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 36 12 26 22
+   :widths: 4 30 10 24 12 20
 
    * - #
      - case walked
      - severity if it failed
      - outcome
+     - state
      - covering test or run
    * - 1
      - A read miss of line X allocates in T4 while a read of X is in T3. Its T2 lookup missed the MSHR table, so if T3 did not take the allocation with the index that ``kn_mshr`` gives in that cycle, the read would allocate too and X would get two ways.
      - data corruption
      - No fault. ``kn_tp_correct`` sets the MSHR hit, the index and a list of one entry from the registered same-line flag and the T4 record, and the read appends in T4. ``kn_mshr`` keeps the list open for the two younger operations behind an allocation.
-     - tag-pipe unit test ``pairs_same_line_and_set`` (every pair of reads, writes, atomics and stashes on one line and one set at distances 1 to 5, line absent, clean, dirty or pending), passes
+     - not a fault
+     - ``test_tagpipe[pairs_same_line_and_set]`` (every pair of reads, writes, atomics and stashes on one line and one set at distances 1 to 5, line absent, clean, dirty or pending)
    * - 2
      - The same two reads at distance 2, where the allocation is in T4 during the T2 lookup and in T5 when the read reaches T3.
      - data corruption
      - No fault. ``kn_tp_prep`` applies the allocation with the index that the T5 record will carry, and the list counts one entry, so the next append leaves it open.
-     - ``pairs_same_line_and_set``, passes
+     - not a fault
+     - ``test_tagpipe[pairs_same_line_and_set]``
    * - 3
      - A secondary list holds 6 or 7 entries and requests to its line append at distances 1 and 2. If the flags of full and full after one more append were off by one, a ninth entry would be written past the list.
      - data corruption
      - No fault. T2 turns the table count into both flags and moves them by one for an append in T4, and T3 takes the second flag when the operation in T4 appends. With 7 entries the first request makes 8 and the second replays. With 6 entries both append and the third replays.
-     - new tag-pipe unit test ``secondary_list_limit_back_to_back`` (lists of 5, 6 and 7 entries, three requests on consecutive cycles, every list reaches 8 and the rest replay), passes; ``storm_full_tables``
+     - not a fault
+     - ``test_tagpipe_overlap[secondary_list_limit_back_to_back]`` (lists of 5, 6 and 7 entries, three requests on consecutive cycles); ``test_tagpipe[storm_full_tables]``
    * - 4
      - Operations to one line and set at distances 3 to 5. The tables must hold the older commit, and the lock of an RMW issued in T5 is applied both by ``kn_tp_prep`` and by the data unit's lock answer.
      - data corruption
      - No fault. From distance 3 the T2 lookup reads the commit from the tables. Both sources only set the same lock bit, so applying it twice changes nothing.
-     - ``pairs_same_line_and_set`` (partial writes and atomics at distances 3 to 5), passes
+     - not a fault
+     - ``test_tagpipe[pairs_same_line_and_set]`` (partial writes and atomics at distances 3 to 5)
    * - 5
      - A miss evicts dirty line V at distance 1 or 2 ahead of a miss to V. If the younger miss did not see V's new write-back entry, it would read memory before the write-back lands or forward from an older entry.
      - data corruption
      - No fault. The memory write of the T4 record sets the write-back and tracking hits and drops forwarding, in T2 for distance 2 and in T3 for distance 1, so the miss waits for V's B. The unit testbench never offers forwarding, so the dropped forward was checked by reading only.
-     - new tag-pipe unit test ``dirty_victim_then_miss_to_it`` (one-way mask, the miss is served without allocation and waits for B, and two-way mask, it allocates and waits, at distances 1 to 3), passes
+     - not a fault; forwarding not run
+     - ``test_tagpipe_overlap[dirty_victim_then_miss_to_it]`` (one-way and two-way masks, distances 1 to 3). The unit testbench never offers forwarding.
    * - 6
      - The write-back or tracking table has one free entry and two operations allocate at distances 1 and 2, with and without an entry kept for an older waiter.
      - data corruption, hang
      - No fault. ``kn_tp_prep`` subtracts the allocation in T4 from the registered count and compares the rest for the four cases, and T3 picks one with the T4 record and its reservation. The result equals the earlier T3 compare against T4 and T5.
-     - new tag-pipe unit test ``memory_write_room_back_to_back`` (write-arounds at distances 1 to 3 with two write-back entries, so waiters hold the reservation), passes; ``storm_full_tables``
+     - not a fault
+     - ``test_tagpipe_overlap[memory_write_room_back_to_back]``; ``test_tagpipe[storm_full_tables]``
    * - 7
      - An older operation to a line replays from T4 while a younger one to the line is in T2 or T3, also with both replayed and ordered by the replay queue.
      - data corruption
      - No fault. The flag that the operation in T4 is older is found in T2 from the queue's order matrix by the same expression as before, and ``kn_tp_prep`` applies it with the replay of the T4 record. T3 keeps its check against T4.
-     - ``storm_full_tables`` (age order of every line checked at each commit, order replays seen), passes
+     - not a fault
+     - ``test_tagpipe[storm_full_tables]`` (age order of every line checked at each commit, order replays seen)
    * - 8
      - Ports 1 and 2 hold monitors on line X. A write of X from port 0 is followed by their exclusive writes at distances 1 and 2.
      - protocol violation
      - No fault. The clear of the write in T4 empties the T3 check at distance 1 and the T2 lookup at distance 2, so both writes fail and clear nothing.
-     - new tag-pipe unit test ``exclusive_writes_behind_plain_write`` (full and partial plain write, distances 1 and 2, 2 and 3, 1 and 3), passes; ``exclusive_two_ports``
+     - not a fault
+     - ``test_tagpipe_overlap[exclusive_writes_behind_plain_write]``; ``test_tagpipe[exclusive_two_ports]``
    * - 9
      - One pair reads lines X and Y exclusively at distance 1 or 2. If the younger read missed the entry the older one took, the pair would hold two monitors, and a set that reuses the pair's entry without a search would take the wrong one.
      - protocol violation
      - No fault. The pair vector of the younger read is corrected in T3 and T4 by the entry that the older read took, so it takes the same entry. ``kn_tagpipe_chk`` asserts one monitor per pair.
-     - new tag-pipe unit test ``exclusive_pair_two_lines`` (same and different sets, distances 1 to 4, then exclusive writes of both lines), passes with the assertion bound
+     - not a fault
+     - ``test_tagpipe_overlap[exclusive_pair_two_lines]``, with ``kn_tagpipe_chk`` asserting one monitor per pair
    * - 10
      - All 64 monitors are valid and a new pair's exclusive read takes the oldest entry while the exclusive write of the pair that owned it follows at distance 1, 2 or 3.
      - protocol violation
      - No fault. With every entry valid the spare entry is the one of rank 0, found from flops. The T3 check, and a T2 lookup behind it, remove the taken entry from the write's match, so the write fails.
-     - new tag-pipe unit test ``monitors_full_oldest_replaced`` (12 rounds at distances 1 to 3, then the pair that has become the oldest still succeeds), passes
+     - not a fault
+     - ``test_tagpipe_overlap[monitors_full_oldest_replaced]``
    * - 11
      - A deferred monitor update reaches the T4 slot while an operation is in T2, and the operation displaced at the retirement replays. Two retirements on consecutive cycles were walked as well.
      - protocol violation
      - No fault. The T2 lookup applies the update of the T4 slot, deferred or not, with its line compared against the item in T2, and the displaced operation replays in T3 when it depends on the monitors.
-     - tag-pipe unit tests ``exclusive_write_beside_deferred_update`` and ``exclusive_write_across_deferred_update``, both pass
+     - not a fault
+     - ``test_tagpipe[exclusive_write_beside_deferred_update]``; ``test_tagpipe[exclusive_write_across_deferred_update]``
    * - 12
      - A miss allocates way w of set s in T4 while another miss of s is in T3. The pending way, tag entry and RRIP vector of the allocation must reach the younger miss's victim choice.
      - data corruption
      - No fault. The registered per-way selects give T3 the T4 entry, RRIP vector and allocated way, and ``kn_repl`` removes that way from the candidates. The highest RRPV from presence flags and the lowest way from ``kn_first_way`` give the same victim and RRIP vector as the earlier priority loops.
-     - new tag-pipe unit test ``full_set_misses_back_to_back`` (a full set, misses at distances 1 to 3 with the normal, retain and stream hints, victims and RRIP state checked), passes; ``pairs_same_line_and_set``
+     - not a fault
+     - ``test_tagpipe_overlap[full_set_misses_back_to_back]`` (victims and RRIP state checked); ``test_tagpipe[pairs_same_line_and_set]``
    * - 13
      - A walk by set and way reaches way w while T4 writes w, with a range scope (inside, outside, and a range that wraps past the top of the address space) and a partition scope.
      - stale memory, lost line
      - No fault. The scope of the walk's way is compared in T2 on the forwarded entry and again in T3 from the T4 entry when T4 writes that way. ``kn_in_range`` gives the earlier offset compare for every base and length. A range that runs past PA 2^48 is refused at MAINT_CMD, so a wrapping range cannot reach the slice. ``kn_maint`` changes its command only when idle, after every walk operation has committed.
-     - new top-level tests ``test_invalidate_range_walked_by_way`` (a range longer than a slice, so every slice walks by set and way, dirty lines at both ends inside and outside, writes of outside lines in the same sets during the walk) and ``test_invalidate_partition_beside_other_partition`` (dirty lines of two partitions in the same sets, the kept partition writing during the walk), both pass at the layout size. In both, 599 of the 600 traffic operations completed during the 16,392-cycle walk, but whether a write of the walked way fell 1 or 2 cycles ahead of the walk operation was not measured. The unit testbench ties the walk command to scope ALL, and the other top-level range commands are shorter than a slice and walk by address.
+     - not a fault; the 1 and 2 cycle distances were not measured
+     - ``test_invalidate_range_walked_by_way`` and ``test_invalidate_partition_beside_other_partition`` (layout size). Traffic completes during the walk in both, but whether a write of the walked way fell 1 or 2 cycles ahead of the walk operation was not measured. The unit testbench ties the walk command to scope ALL, and the other top-level range commands are shorter than a slice and walk by address.
    * - 14
      - A fill-error invalidation of a pending way meets other operations of its set at distances 1 and 2.
      - hang, lost line
      - No fault. It rebuilds and checks only its own way in T2 and T3, has no order or resource hazard and is not held by a full error FIFO, so it never replays, which ``kn_tagpipe_chk`` asserts.
-     - new tag-pipe unit test ``fill_error_invalidation_in_busy_set`` (six failing fills in a set kept busy with hits, other operations of the set 1 and 2 cycles ahead of and behind the invalidation in T4), passes; ``maintenance_and_fill_error``
+     - not a fault
+     - ``test_tagpipe_overlap[fill_error_invalidation_in_busy_set]``; ``test_tagpipe[maintenance_and_fill_error]``
    * - 15
      - A correctable tag error is fixed by the operation in T4 in the same set, and an uncorrectable tag of a pending way is rebuilt in T2 and repaired at distance 1.
      - lost write, wrong error count
      - No fault. A T4 tag write of the way replaces the entry and clears its error flags in T3, and the T2 forwarding does the same for the older writes. A pending way is rebuilt in T2 from its MSHR's copy (pending ways include the allocation in T4), and a repair in T4 reaches T3 through the same selects.
-     - found by reading only. No unit test places a tag error 1 or 2 cycles from its fix. Top-level ``test_tag_double_pending`` covers the repair but was not run for this review.
+     - not a fault; no test
+     - found by reading only. No unit test places a tag error 1 or 2 cycles from its fix.
    * - 16
      - A stash of partition p at its stash quota while stashes of p allocate in T3 and T4, and a core read hit behind a stash hit that sets the stash bit.
      - wrong stash occupancy
      - No fault. T2 counts the stash in T3 and the increment in T4, which is exact when both allocate. The stash bit written in T4 reaches the read at distance 1 through the T4 selects, and the read clears it.
-     - new tag-pipe unit test ``stash_quota_with_allocations_in_flight`` (occupancy one and two below the quota, distances 1 to 3), passes
+     - not a fault
+     - ``test_tagpipe_overlap[stash_quota_with_allocations_in_flight]``
    * - 16b
      - Partition 1 has a stash occupancy of 1 and a stash quota of 2. A stash hit on a line that already carries the stash bit is in T3 while a stash miss of partition 1 to another line is in T2. The hit changes no occupancy, so the interface specification has the miss allocate with the stash bit. T2 counts the stash in T3 as an increment, the miss sees its partition at the quota and is written around. At distances 2 and 3 it allocates.
      - policy deviation
      - Fault, older than the split. Fixed. ``kn_repl`` compares the stash occupancy in T2 with and without one more stashed line, and ``kn_stash`` decides with the compare without it. When the record now in T4 shows that the operation ahead raised the stash occupancy of the same partition, T3 takes the compare with it, and ``kn_tp_decide`` withdraws the allocation or the new stash bit. The stash hit raises nothing, so the miss allocates with the stash bit at every distance. Because a stash hit raises the count of the line's partition, not the stash's, a stash of partition 1 that sets the bit on a line of partition 2 one cycle ahead of a stash miss of partition 2 was not counted at all before the fix, and that miss allocated beyond the stash quota of partition 2. T3 now compares the partition of the increment, so this case is covered too.
-     - tag-pipe unit test ``stash_quota_behind_stash_hit`` (before the fix it was written around where the reference allocates way 2), and new unit test ``stash_quota_behind_other_partition_stash_hit`` (distances 1 to 3, which before the fix allocated way 0 at distance 1 where the reference writes around), both pass. ``kn_repl_chk`` now asserts that a stash never raises the stash occupancy of its own partition above the stash quota of its lookup, and this assertion fails on the RTL before the fix in the second test.
+     - fixed; open for a stash hit, which checks the quota of the stash's partition but raises the stash occupancy of the line's partition, so stash hits of other partitions can take a partition over its stash quota (found by reading, no test)
+     - ``test_tagpipe_overlap[stash_quota_behind_stash_hit]`` and ``test_tagpipe_overlap[stash_quota_behind_other_partition_stash_hit]``, both failing on the RTL before the fix. ``kn_repl_chk.a_stash_within_quota`` checks the stash's own partition only.
    * - 16c
      - Partition 1 holds 2 lines of set 5 and has a quota of 3. A read with the no-allocate hint that misses is in T3 while a miss of partition 1 in set 5 is in T2. The occupancy is below the quota, so the specification has the miss allocate in the lowest invalid way (way 2). T2 counts the no-allocate miss as an allocation, the miss is treated as at its quota and replaces an own line (way 0). A read that joins the allocation in T4 ahead of it gives the same result, because T2 judges it by its uncorrected hit.
      - policy deviation
      - Fault, older than the split. Fixed as for 16b, with the occupancy increment of the T4 record. The second compare in T2 counts every port operation of the partition in T3, hit or not, and the victim choice reads the flag that T3 picks by ``occ_inc``. The miss allocates way 2 behind both the no-allocate miss and the secondary.
-     - tag-pipe unit test ``quota_behind_non_allocating_miss`` (no-allocate miss and secondary ahead), passes
+     - fixed
+     - ``test_tagpipe_overlap[quota_behind_non_allocating_miss]``
    * - 17
      - An MSHR retires while a miss woken for it, or for a free entry, is in T3.
      - data corruption, hang
      - No fault. A miss of the retiring line saw the entry merging in T2 and replays, and the retirement falls in the event window of its push, so it is woken at once. A miss woken for a free entry reads the live free count, which counts the retiring entry, and allocates it in T4. The T2 pending ways still hold the retiring way, which narrows the victims of one operation only.
+     - not a fault; no test
      - found by reading only. The unit testbench never retires an entry within three cycles of a lookup of its line.
 
 Decisions
