@@ -101,8 +101,8 @@ First review
      - Occupancy read, quota compare, victim choice and counter update in one T3 cycle take about 2.8 ns against 2.35 ns.
      - timing failure
      - The quota compare moves to T2 on registered counters, counting same-partition allocations in T3 and T4 as made, and the update is done in T4.
-     - fixed
-     - ``test_quota_back_to_back``; ``make synth UNIT=kn_tagpipe SIZE=layout``, which meets the clock (*Synthesis and layout*, section "Results"). The slice has not been timed on the current RTL.
+     - fixed; the slice is not timed on the current RTL
+     - ``test_quota_back_to_back``; ``make synth UNIT=kn_tagpipe SIZE=layout``, which met the clock on the RTL that *Synthesis and layout*, section "Results", names
    * - 15
      - Port p is answered by slice A (fills) and slice B (hits) at once. B runs out of credits to p while its bank keeps producing lines with nowhere to go.
      - lost data or forbidden stall
@@ -421,7 +421,7 @@ A later change replaced the sixteen pending-way records that ``kn_mshr`` gave th
      - Ways 0 and 1 are uncorrectable and pending, and a read miss of another line in the set looks them up in T2 in cycle 41. The first pass repairs way 0. In the test, way 1's MSHR is then given its fill at once and retires in cycle 43, and the second pass looks up the set in cycle 46, where way 1 is no longer pending. That pass invalidates way 1 with the writes merged into its line and answers the read with SLVERR. *Knighton-LLC interface* promises the outcome that the read would have had with both ways repaired at once, which is a miss that allocates with both lines kept. The window is five cycles with no other replay waiting and longer behind older replays. The exposure before any lookup, which *Knighton-LLC microarchitecture* names, is a different case (a pending tag that fails and is never looked up before its MSHR retires).
      - lost write, wrong response
      - Fixed. ``kn_mshr`` holds back the retirement of every entry whose way a T2 lookup names as uncorrectable, the rebuilt one and those left over, and releases it when the tag pipe writes the rebuilt way of the entry's record in T4. A lookup in the cycle of the retirement blocks it at once. Held cycles are not counted by the retirement bound of ``kn_mshr_chk``, and the proof harness names no uncorrectable way, so the proved bound of 153 cycles holds only for entries that are never held (see *Knighton-LLC microarchitecture*, section "Data array and ECC"). In the test, way 1's MSHR is ready to retire in cycle 43 and retires in cycle 48, in the T4 of the second pass, and the read allocates. The exposure before any lookup is not closed. It would need a tag rewrite or check at every fill or retirement, each of which takes a pick slot, so a miss stream of 0.70 lines per cycle in a slice would need 1.4 picks per cycle.
-     - fixed
+     - fixed; ``kn_mshr`` with the hold misses the clock and the cell limit, and no proof bounds the length of a hold
      - ``test_tagpipe_repair[repair_retire_between_passes]`` (way 1's MSHR is ready to retire between the passes and retires after the second one); ``test_mshr_mem[test_repair_hold]`` runs the hold in the RTL of ``kn_mshr``. The hold does not meet the layout targets: ``make synth UNIT=kn_mshr SIZE=layout`` gave 40,129 cells, against the limit of 40,000, and a worst slack of -34.4 ps, on the path from the named ways through the repair select to the record.
    * - 9
      - The set match of ``kn_mshr`` is registered at the end of T1. We checked it in a cycle with an allocation in T4 and a retirement, and in the first cycles after reset. The allocated entry takes its match from the allocation record and a retiring entry drops out through its next valid bit. The allocation index is never a retiring entry, because it is taken from entries that are free at the start of the cycle. The T2 operation is always the T1 operation of the cycle before, and the match flops and valid bits reset to zero.
