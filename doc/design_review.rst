@@ -142,7 +142,7 @@ The second review walked the amended plan again. The plan held all six faults be
      - hang
      - A fill that has waited 16 cycles asks ingress for one empty pick slot, which reaches the banks 6 cycles later and serves the oldest waiting fill. Fills wait at most about 24 cycles, and this enters the retirement bound.
      - fixed
-     - ``test_data[test_bank_flood_fill]`` (the fill waits at most the starvation bound plus 8 cycles); the ``mshr`` retire proof of ``make formal``
+     - ``test_data[test_bank_flood_fill]`` (the fill waits at most the starvation bound plus 8 cycles); ``kn_data_chk.a_starved_fill_written`` in the data unit and top-level tests. The ``mshr`` retire proof of ``make formal`` assumes a bank wait of at most 24 cycles (``BANK_WAIT_MAX``) and does not prove it.
    * - 3
      - A partition's quota is lowered, or its mask moved, while it holds lines. At its quota it may only replace its own lines, which keeps occupancy level, and lines outside the new mask are never its candidates. Occupancy never falls and its lines stay in ways it no longer owns.
      - isolation loss

@@ -192,7 +192,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
    :header-rows: 1
    :widths: 24 18 10 24 24
 
-   * - tests
+   * - kind
      - folder
      - tests
      - size
@@ -234,32 +234,7 @@ A build reads the ``kn_cfg_pkg`` of its size (``rtl/kn_cfg_layout.f`` or ``rtl/k
 
 Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the block in the enclosing model. There ``kn_slice_chk`` samples undriven nets and fails when reset ends, so the full build binds it to ``kn_mshr`` instead (``dv/top/kn_slice_hier_binds.sv``), whose ports carry the same five nets. Every other checker is bound to a unit inside the slice and runs inside the block as usual. The testbench reads only the ports of ``kn_tb_top``, so it does not need to see into the block.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 38 62
-
-   * - full-size test
-     - what the full size adds
-   * - ``test_smoke_every_port_every_slice_full``
-     - a write and a read-back on another port for each of the 160 port and slice pairs
-   * - ``test_first_cycle_after_reset_full``
-     - initialization of 2,048 sets within ``NUM_SETS`` + 64 cycles, writes from all ten ports in flight at the second reset
-   * - ``test_bursts_same_id_across_slices_full``
-     - one ID streaming over 16 slices
-   * - ``test_two_slices_one_port_full``
-     - design review case 15 with 16 slices in the response network
-   * - ``test_random_hot_lines_full``
-     - 4,500 random bursts from ten ports to hot lines in every slice
-   * - ``test_read_hits_full``
-     - read hits from the eight core ports into slice 0, one offered per cycle, over 20,000 cycles
-   * - ``test_hit_mix_strobed_full``
-     - seven core ports reading and one writing, all hits in slice 0
-   * - ``test_miss_stream_clean_full``, ``test_miss_stream_dirty_full``
-     - the miss streams over the 32,768 lines of one full-size slice
-   * - ``test_hit_latency_full``
-     - the unloaded read-hit latency from each of the ten ports to each of the sixteen slices, worst case against 14 cycles
-
-The full-size tests were last run on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 36,000 cycles.
+The full-size tests and what each adds are listed with the top-level tests below. The full-size tests were last run on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 36,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +312,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - not in the run
    * - ``test_smoke_every_port_every_slice_full``
      - full
-     - the same for the 160 port and slice pairs
+     - the same for each of the 160 port and slice pairs
      - see Sizes
    * - ``test_first_cycle_after_reset``
      - layout
@@ -345,7 +320,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - not in the run
    * - ``test_first_cycle_after_reset_full``
      - full
-     - the same with 2,048 sets and writes from all ten ports at the second reset
+     - initialization of 2,048 sets within ``NUM_SETS`` + 64 cycles, and writes from all ten ports in flight at the second reset
      - see Sizes
    * - ``test_smoke_axi_master``
      - layout
@@ -389,7 +364,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - not in the run
    * - ``test_random_hot_lines_full``
      - full
-     - the same over ten ports and 16 slices
+     - 4,500 random bursts from ten ports to hot lines in every slice
      - see Sizes
    * - ``test_random_long_layout``
      - layout
@@ -607,9 +582,21 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - the throughput and latency targets, and MON_REPLAY_BACKSTOP 0 in every slice after the measurement (see Performance)
      - not in the run (7)
-   * - ``test_read_hits_full``, ``test_hit_mix_strobed_full``, ``test_miss_stream_clean_full``, ``test_miss_stream_dirty_full``, ``test_hit_latency_full``
+   * - ``test_read_hits_full``
      - full
-     - the same targets at the full size (see Sizes)
+     - read hits from the eight core ports into slice 0, one offered per cycle, over 20,000 cycles, against 0.95
+     - see Sizes
+   * - ``test_hit_mix_strobed_full``
+     - full
+     - seven core ports reading and one writing, all hits in slice 0, against 0.85
+     - see Sizes
+   * - ``test_miss_stream_clean_full``, ``test_miss_stream_dirty_full``
+     - full
+     - the miss streams over the 32,768 lines of one full-size slice, against 0.70 and 0.50
+     - see Sizes
+   * - ``test_hit_latency_full``
+     - full
+     - the unloaded read-hit latency from each of the ten ports to each of the sixteen slices, worst case against 14 cycles
      - see Sizes
    * - ``test_power_down_dirty_way``
      - layout
@@ -689,11 +676,11 @@ Only the hardest units have a testbench of their own. Each builds the unit from 
      - DEPTH 4, 1, 7
      - count and available flag every cycle under random sends and late returns, reset in traffic
      - not in the run (3)
-   * - ``test_ram[behavioral-1rw-64-32]``, ``[behavioral-1r1w-100-40]`` and 15 ASAP7 shapes from ``[asap7-1rw-2048-70]`` to ``[asap7-1r1w-16-257]`` (``unit_common.toml``)
+   * - ``test_ram[behavioral-1rw-64-32]``, ``[behavioral-1r1w-100-40]``, ``[asap7-1rw-2048-70]``, ``[asap7-1rw-300-40]``, ``[asap7-1rw-64-48]``, ``[asap7-1r1w-256-47]``, ``[asap7-1r1w-100-130]``, ``[asap7-1r1w-32-64]``, ``[asap7-1rw-600-80]``, ``[asap7-1r1w-300-100]``, ``[asap7-1r1w-64-24]``, ``[asap7-1r1w-40-72]``, ``[asap7-1r1w-8-521]``, ``[asap7-1r1w-64-12]``, ``[asap7-1rw-16-80]``, ``[asap7-1r1w-16-256]``, ``[asap7-1r1w-16-257]``
      - build-kind-DEPTH-WIDTH
      - the behavioral models and the ASAP7 wrappers on macros and flops under random reads, writes and power-down windows: every defined read against the written rows, read-write collisions reached
      - not in the run (17)
-   * - ``test_ram_mapping[1rw-2048-70]`` and the other 14 ASAP7 shapes of ``test_ram``
+   * - ``test_ram_mapping[1rw-2048-70]``, ``[1rw-300-40]``, ``[1rw-64-48]``, ``[1r1w-256-47]``, ``[1r1w-100-130]``, ``[1r1w-32-64]``, ``[1rw-600-80]``, ``[1r1w-300-100]``, ``[1r1w-64-24]``, ``[1r1w-40-72]``, ``[1r1w-8-521]``, ``[1r1w-64-12]``, ``[1rw-16-80]``, ``[1r1w-16-256]``, ``[1r1w-16-257]``
      - kind-DEPTH-WIDTH
      - the ASAP7 wrapper maps to flops or to macros as the reference rule says, and for macros the shape, rows and columns of the tiling
      - not in the run (15)
@@ -705,47 +692,47 @@ Only the hardest units have a testbench of their own. Each builds the unit from 
      - 
      - clock pulses follow the enable sampled in the low phase, test enable, no glitch on an enable change in the high phase
      - not in the run
-   * - ``test_csr[reset_values_and_access-layout]``, ``[...-full]``
+   * - ``test_csr[reset_values_and_access-layout]``, ``[reset_values_and_access-full]``
      - layout, full
      - every register's reset value, partition entries, refused writes to read-only registers, writable and reserved bits, write-only and W1C registers
      - not in the run (2)
-   * - ``test_csr[held_until_init-layout]``, ``[...-full]``
+   * - ``test_csr[held_until_init-layout]``, ``[held_until_init-full]``
      - layout, full
      - an APB access in the first cycle after reset is held until every slice has initialized and answered right after, later accesses without wait states
      - not in the run (2)
-   * - ``test_csr[slave_errors-layout]``, ``[...-full]``
+   * - ``test_csr[slave_errors-layout]``, ``[slave_errors-full]``
      - layout, full
      - PSLVERR and no effect for unmapped and unaligned addresses, partial strobes, illegal SCRUB_CTRL, INTERNAL_SHARE, MON_SELECT, ECC_INJECT, MAINT_CMD, range past 2^48, a command or WAY_POWER write while busy, illegal quota and regulator values
      - not in the run (2)
-   * - ``test_csr[partition_broadcast-layout]``, ``[...-full]``
+   * - ``test_csr[partition_broadcast-layout]``, ``[partition_broadcast-full]``
      - layout, full
      - partition register writes broadcast to every slice with index and fields
      - not in the run (2)
-   * - ``test_csr[injection-layout]``, ``[...-full]``
+   * - ``test_csr[injection-layout]``, ``[injection-full]``
      - layout, full
      - ECC_INJECT fields reach the selected slice as a flip request, which is held until applied and then clears ARM
      - not in the run (2)
-   * - ``test_csr[inject_during_flip-layout]``, ``[...-full]``
+   * - ``test_csr[inject_during_flip-layout]``, ``[inject_during_flip-full]``
      - layout, full
      - a write of ECC_INJECT around the flip of the armed request is neither lost nor applied twice
      - not in the run (2)
-   * - ``test_csr[error_log-layout]``, ``[...-full]``
+   * - ``test_csr[error_log-layout]``, ``[error_log-full]``
      - layout, full
      - error events of every slice and kind: the 8-record log in order, counters, overflow, the IRQ bits, record fields and pop
      - not in the run (2)
-   * - ``test_csr[interrupts-layout]``, ``[...-full]``
+   * - ``test_csr[interrupts-layout]``, ``[interrupts-full]``
      - layout, full
      - IRQ_STATUS set by events and cleared by writing one, ``irq_o`` following IRQ_ENABLE
      - not in the run (2)
-   * - ``test_csr[monitor_read-layout]``, ``[...-full]``
+   * - ``test_csr[monitor_read-layout]``, ``[monitor_read-full]``
      - layout, full
      - every monitor register read from the selected slice over the status bus, PREADY only after the slice answers, MON_MEM_BYTES_HI from the register block
      - not in the run (2)
-   * - ``test_csr[maintenance-layout]``, ``[...-full]``
+   * - ``test_csr[maintenance-layout]``, ``[maintenance-full]``
      - layout, full
      - MAINT_CMD decoded to every slice, MAINT_BUSY until the last slice is done, MAINT_DONE
      - not in the run (2)
-   * - ``test_csr[way_power-layout]``, ``[...-full]``
+   * - ``test_csr[way_power-layout]``, ``[way_power-full]``
      - layout, full
      - WAY_POWER to every slice, POWER_BUSY until the last slice has switched, POWER_DONE, SCRUB_CTRL fields to the slices
      - not in the run (2)
@@ -885,23 +872,23 @@ Only the hardest units have a testbench of their own. Each builds the unit from 
      - 4 ports, 2 core
      - a regulated partition whose requests all miss is admitted at RATE per 256 cycles while another keeps its share
      - not in the run
-   * - ``test_maint[range_walk-s4_i2]``, ``[...-layout_i1]``
+   * - ``test_maint[range_walk-s4_i2]``, ``[range_walk-layout_i1]``
      - 4 slices of 64 sets (slice 2), 2 of 256 (slice 1)
      - five ranges walked by address: exactly the lines of the slice in the range, in order, with the right operation
      - not in the run (2)
-   * - ``test_maint[set_way_walks-s4_i2]``, ``[...-layout_i1]``
+   * - ``test_maint[set_way_walks-s4_i2]``, ``[set_way_walks-layout_i1]``
      - as above
      - a long range, a partition and all scopes walk every set and way in order
      - not in the run (2)
-   * - ``test_maint[completion_waits_for_tracked-s4_i2]``, ``[...-layout_i1]``
+   * - ``test_maint[completion_waits_for_tracked-s4_i2]``, ``[completion_waits_for_tracked-layout_i1]``
      - as above
      - a command completes only after the writes tracked at its start (held up to 1,200 cycles) and those it caused have their B
      - not in the run (2)
-   * - ``test_maint[power_down_and_up-s4_i2]``, ``[...-layout_i1]``
+   * - ``test_maint[power_down_and_up-s4_i2]``, ``[power_down_and_up-layout_i1]``
      - as above
      - power-down leaves the allocation mask at once, flushes the way set by set, then powers it down; power-up rewrites it before it can be allocated
      - not in the run (2)
-   * - ``test_maint[scrub_cadence-s4_i2]``, ``[...-layout_i1]``
+   * - ``test_maint[scrub_cadence-s4_i2]``, ``[scrub_cadence-layout_i1]``
      - as above
      - scrub steps exactly INTERVAL cycles apart in set and way order, one per accepted slot at interval 1, powered-down ways skipped
      - not in the run (2)
@@ -1306,99 +1293,99 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.request.kind``
      - read, write (2)
      - AR and AW handshakes
-     - 2 of 2 hit, fewest 1823 (write)
+     - 2 of 2 hit, fewest 4049 (write)
    * - ``top.request.length``
      - 0, 1, 2, 3, long (5)
      - AR and AW, AxLEN (long is more than four beats)
-     - 5 of 5 hit, fewest 191 (long)
+     - 5 of 5 hit, fewest 376 (long)
    * - ``top.request.size``
      - 0, 1, 2, 3, 4, 5, 6 (7)
      - AR and AW, AxSIZE
-     - 7 of 7 hit, fewest 277 (0)
+     - 7 of 7 hit, fewest 644 (0)
    * - ``top.request.burst``
      - FIXED, INCR, WRAP (3)
      - AR and AW, AxBURST
-     - 3 of 3 hit, fewest 179 (FIXED)
+     - 3 of 3 hit, fewest 380 (FIXED)
    * - ``top.request.unaligned``
      - False, True (2)
      - AR and AW, start address against AxSIZE
-     - 2 of 2 hit, fewest 357 (True)
+     - 2 of 2 hit, fewest 792 (True)
    * - ``top.request.line_requests``
      - 0, 1, 2, 3, 4 (5)
      - AR and AW, split by the model's burst rules (0 for a burst answered at the port)
-     - 5 of 5 hit, fewest 51 (3)
+     - 5 of 5 hit, fewest 119 (4)
    * - ``top.request.wrap_revisits_line``
      - False, True (2)
      - AR and AW, a WRAP burst that visits one line twice
-     - 2 of 2 hit, fewest 11 (True)
+     - 2 of 2 hit, fewest 36 (True)
    * - ``top.request.slices``
      - 0, 1, 2 (3)
      - AR and AW, slices touched by the burst (0 for a burst answered at the port)
-     - 3 of 3 hit, fewest 315 (2)
+     - 3 of 3 hit, fewest 732 (2)
    * - ``top.request.port``
      - 0, 1 (2)
      - AR and AW, the ports of the build
-     - 2 of 2 hit, fewest 1958 (0)
+     - 2 of 2 hit, fewest 4393 (0)
    * - ``top.request.slice``
      - 0, 1 (2)
      - AR and AW, the slice of the first line, the slices of the build
-     - 2 of 2 hit, fewest 3735 (1)
+     - 2 of 2 hit, fewest 7596 (1)
    * - ``top.request.hint``
      - 0, 1, 2, 3 (4)
      - AR and AW, AxUSER hint
-     - 4 of 4 hit, fewest 156 (1)
+     - 4 of 4 hit, fewest 337 (1)
    * - ``top.request.exclusive``
      - False, True (2)
      - AR and AW, AxLOCK
-     - 2 of 2 hit, fewest 279 (True)
+     - 2 of 2 hit, fewest 611 (True)
    * - ``top.request.stash``
      - False, True (2)
      - AW, stash hint
-     - 2 of 2 hit, fewest 119 (True)
+     - 2 of 2 hit, fewest 245 (True)
    * - ``top.request.atomic``
      - 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15 (16)
      - AW, atomic opcode 0 to 15, 11 to 15 reserved
-     - 15 of 16 hit, no hit in 14
+     - 16 of 16 hit, fewest 2 (13)
    * - ``top.request.shape``
      - burst (3) x length (5) x size (7), 105 bins
      - the cross of burst, length and size
-     - 105 of 105 hit, fewest 4 (('FIXED', 'long', 0))
+     - 105 of 105 hit, fewest 8 (('FIXED', 0, 4))
    * - ``top.read.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - R beats
-     - 4 of 4 hit, fewest 43 (DECERR)
+     - 4 of 4 hit, fewest 114 (DECERR)
    * - ``top.write.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - B responses
-     - 4 of 4 hit, fewest 13 (DECERR)
+     - 4 of 4 hit, fewest 32 (DECERR)
    * - ``top.memory.read_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory R
-     - 3 of 3 hit, fewest 12 (SLVERR)
+     - 3 of 3 hit, fewest 19 (SLVERR)
    * - ``top.memory.write_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory B
-     - 3 of 3 hit, fewest 5 (DECERR)
+     - 3 of 3 hit, fewest 6 (SLVERR)
    * - ``top.memory.strobes``
      - full, none, partial (3)
      - memory W strobes
-     - 3 of 3 hit, fewest 19 (none)
+     - 3 of 3 hit, fewest 37 (none)
    * - ``top.id.outstanding``
      - 1, 2, 3, 4, 5, 6, 7, 8 (8)
      - AR, reads then outstanding on the ID in the model
-     - 8 of 8 hit, fewest 26 (7)
+     - 8 of 8 hit, fewest 70 (7)
    * - ``top.line.read_kind``
      - answered_at_port, behind_memory_write, fill_error, hit, miss, secondary (6)
      - memory traffic of the line between AR and the last R: a memory read started in that window is a miss, one already outstanding at the AR a secondary, an outstanding memory write a wait behind it, an error response while the line's fill failed a fill error, and no memory read a hit
-     - 6 of 6 hit, fewest 17 (behind_memory_write)
+     - 6 of 6 hit, fewest 36 (behind_memory_write)
    * - ``top.line.write_kind``
      - answered_at_port, fetch_merge, fill_error, full_line_no_read, joined_miss, partial_no_read, write_around (7)
      - as for reads, between AW and B; a write-around is a memory W whose strobes equal the request's bytes of the line
-     - 7 of 7 hit, fewest 20 (fill_error)
+     - 7 of 7 hit, fewest 42 (fill_error)
    * - ``top.replay.condition``
      - fill_merge_closing, line_rmw_in_flight, mshr_table_full, response_fifo_pressure, secondary_list_full, tracked_memory_write, victim_row_rmw_locked, write_back_buffer_full, write_behind_no_allocate_read, write_tracking_full (10)
      - the condition that forces the replay: a 64th memory read of a slice while a request of that slice waits for a line with no read, a ninth request joining one fill, a request within 3 cycles of its line's memory R, a write while a fill started by a no-allocate read is outstanding, 32 memory AWs of a slice waiting for W or 32 no-allocate write-arounds of a slice held at once, 64 memory writes of a slice outstanding, a read while the port has reads in two slices and RREADY is throttled, a request within 8 cycles of a partial write to its line, a request to another line of the set within 8 cycles of a partial write, and a request while a memory write of its line is outstanding
-     - 8 of 10 hit, no hit in write_back_buffer_full, write_tracking_full
+     - 9 of 10 hit, no hit in write_back_buffer_full
    * - ``top.hazard.review_case``
      - 10_clean_with_memory_writes_outstanding, 11_tag_error_pending_way, 14_misses_at_quota, 15_one_port_two_slices, 1_same_line_misses, 3_partial_write_then_evicting_miss, 4_exclusive_writes_two_ports, 5_read_of_line_during_write_back, 6_regulated_misses_beside_hits, 7_read_in_write_around_window, 8_fill_error_many_requesters, 9_partial_write_miss_fill_error (12)
      - 1: a request within 5 cycles of its line's memory AR; 3: a miss in the set of a partial write within 8 cycles; 4: exclusive writes of two ports to one line within 5 cycles; 5 and 7: a read while a memory write of its line (full line, or a write-around of part of it) is outstanding; 6: a regulator window that reached its bound while the other partition was served; 8: a failing fill with 8 or more requesters; 9: a partial write answered with its failing fill's error; 10: a maintenance command started while memory writes are outstanding; 11: the directed pending-way tag error; 14: an occupancy sample at the quota; 15: a read while the port has reads in two slices and one of them misses
@@ -1406,23 +1393,23 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.atomic.op``
      - ADD, AND, CAS, OR, SMAX, SMIN, SWAP, UMAX, UMIN, XOR (10)
      - B of an atomic
-     - 10 of 10 hit, fewest 14 (AND)
+     - 10 of 10 hit, fewest 43 (AND)
    * - ``top.atomic.operand_bits``
      - 32, 64 (2)
      - B of an atomic
-     - 2 of 2 hit, fewest 184 (32)
+     - 2 of 2 hit, fewest 376 (64)
    * - ``top.atomic.outcome``
      - cas_kept, cas_swapped, error_response, malformed, okay (5)
      - B of an atomic, CAS compared with BUSER
-     - 5 of 5 hit, fewest 8 (error_response)
+     - 5 of 5 hit, fewest 14 (error_response)
    * - ``top.atomic.op_by_size``
      - operation (10) x operand bits (2), 20 bins
      - the cross of operation and operand size
-     - 20 of 20 hit, fewest 5 (('AND', 32))
+     - 20 of 20 hit, fewest 18 (('AND', 32))
    * - ``top.atomic.malformed``
      - alignment, burst, length, lock, opcode, size (6)
      - B of a malformed atomic, by its first flaw
-     - 6 of 6 hit, fewest 5 (alignment)
+     - 6 of 6 hit, fewest 12 (alignment)
    * - ``top.exclusive.outcome``
      - read_across_lines, read_error, read_exokay, write_across_lines, write_exokay, write_failed (6)
      - R and B of locked requests
@@ -1430,39 +1417,39 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.stash.outcome``
      - full_line_no_read, ignored_on_core_port, no_allocate, partial_fetch_merge, partial_hit, written_around (6)
      - B and memory traffic of stash-hinted writes
-     - 6 of 6 hit, fewest 6 (written_around)
+     - 6 of 6 hit, fewest 7 (written_around)
    * - ``top.ecc.event``
      - data_double_atomic, data_double_evicted, data_double_healed, data_double_partial_write, data_double_read, data_single_read, data_single_scrub, tag_double_other_way, tag_double_pending_way, tag_single_lookup (10)
      - the injecting test, after it checked the response
-     - 10 of 10 hit, fewest 2 (data_double_atomic)
+     - 10 of 10 hit, fewest 4 (data_single_scrub)
    * - ``top.ecc.log_kind``
      - data_corr, data_uncorr, mem_read, mem_write, tag_corr, tag_uncorr (6)
      - every valid ERR_LOG_INFO read
-     - 6 of 6 hit, fewest 2 (tag_corr)
+     - 6 of 6 hit, fewest 5 (tag_corr)
    * - ``top.ecc.log_scrub``
      - False, True (2)
      - every valid ERR_LOG_INFO read, SCRUB field
-     - 2 of 2 hit, fewest 2 (True)
+     - 2 of 2 hit, fewest 4 (True)
    * - ``top.maint.op``
      - clean, clean_invalidate, invalidate (3)
      - MAINT_CMD writes
-     - 3 of 3 hit, fewest 6 (clean)
+     - 3 of 3 hit, fewest 15 (invalidate)
    * - ``top.maint.scope``
      - all, partition, range (3)
      - MAINT_CMD writes
-     - 3 of 3 hit, fewest 6 (all)
+     - 3 of 3 hit, fewest 9 (partition)
    * - ``top.maint.under_traffic``
      - False, True (2)
      - MAINT_CMD writes, with requests outstanding or not
-     - 2 of 2 hit, fewest 4 (True)
+     - 2 of 2 hit, fewest 12 (True)
    * - ``top.maint.command``
      - operation (3) x scope (3), 9 bins
      - the cross of operation and scope
-     - 9 of 9 hit, fewest 2 (('clean', 'all'))
+     - 9 of 9 hit, fewest 3 (('clean', 'partition'))
    * - ``top.power.change``
      - down, down_and_up, unchanged, up (4)
      - WAY_POWER writes against the previous mask
-     - 4 of 4 hit, fewest 1 (down_and_up)
+     - 4 of 4 hit, fewest 2 (unchanged)
    * - ``top.regulator``
      - enabled, throttled (2)
      - PART_REGULATOR writes (enabled); a window whose misses reached BURST + RATE x T / 256 with misses still waiting (throttled)
@@ -1554,5 +1541,17 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-STATUS
+The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in TIME and gave 389 not in the run. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. COVERAGE. FORMAL. MUTANTS. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed.
+
+These checks have not run on the RTL of this release:
+
+* ``make test-full``. The full-size tests last ran on the RTL before the area changes (see Sizes), and ``test_all_features_full`` has not run at its current size, so it keeps its expected-failure mark (not strict).
+* ``make gls-top``, which has not run to completion on a ``kn_top`` netlist (*Synthesis and layout*, section "Gate-level check").
+* ``make model``, which is not part of CI. Its last results are in *Protocol models*.
+
+The status polls were checked against their budgets in two ways. With the budgets of ``dv/top/budget.py``, ``test_all_features_layout`` passed on seeds 11, 12 and 13, and the longest command or power change took 42% of its budget. In a copy of the testbench whose maintenance and power budgets were set to 100 cycles, ``test_maint_walk_internal_share`` failed with ``maintenance wait: STATUS.MAINT_BUSY still 1 at cycle 864 for maintenance clean of all lines started at cycle 762, past its budget of 100 cycles``, and ``test_power_down_under_traffic`` with ``way power wait: STATUS.POWER_BUSY still 1 at cycle 435 for way power change 0xffff to 0x00ff started at cycle 329, past its budget of 100 cycles``, in both cases at the first STATUS read after the budget ran out and well before the watchdog's 4,000 cycles. That copy was not kept.
+
+The testbench's final clean of all lines sets INTERNAL_SHARE to 16 first, because that flush is no test of the share and at the full size a walk at the reset value would take at least 131,072 cycles. ``test_maint_walk_internal_share`` checks the share itself. It failed on earlier RTL, where ingress lifted the share whenever no port request waited, and it passes since ingress applies the share whether or not a request waits (*Knighton-LLC interface*, section "Scrubber and internal share").
+
+Three directed tests reach cover bins that only random traffic or the all-feature test used to reach: ``test_write_back_buffer_full`` (a full write-back buffer), ``test_atomics_reserved_opcodes`` (opcodes 12 to 14) and ``test_regulator_throttles_beside_hits`` (the throttled regulator and design review case 6).
 
