@@ -223,7 +223,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 389 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. In the CI run named under Status the 389 tests gave 389 not in the run.
+``make test`` runs ``pytest -m "not full" dv``, which is 389 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. In the CI run named under Status, 388 of them passed and one, marked as a strict expected failure, failed as expected.
 
 Sizes
 -----
@@ -296,7 +296,7 @@ The same-ID bursts started only when the worker of the all-feature test was free
 Top-level tests
 ---------------
 
-Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. In the CI run named under Status, the 83 layout-size tests gave 83 not in the run.
+Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 83 layout-size tests passed in the CI run named under Status.
 
 .. list-table::
    :header-rows: 1
@@ -309,15 +309,15 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_smoke_every_port_every_slice``
      - layout
      - a full-line write and a read-back on the next port for every port and slice pair
-     - not in the run
+     - passed
    * - ``test_smoke_every_port_every_slice_full``
      - full
-     - the same for each of the 160 port and slice pairs
+     - a full-line write and a read-back on the next port for each of the 160 port and slice pairs
      - see Sizes
    * - ``test_first_cycle_after_reset``
      - layout
      - a write, a read and an APB read of ID presented as reset ends: the first AR or AW ready comes within ``NUM_SETS`` + 64 cycles, no memory request is made before it, all three are answered; then a second reset with a write from every port in flight and the same again. That nothing is taken earlier is asserted by ``kn_ingress_chk`` (``a_no_port_pick_before_init``), not by the test.
-     - not in the run
+     - passed
    * - ``test_first_cycle_after_reset_full``
      - full
      - initialization of 2,048 sets within ``NUM_SETS`` + 64 cycles, and writes from all ten ports in flight at the second reset
@@ -325,27 +325,27 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_smoke_axi_master``
      - layout
      - the stock ``AxiMaster`` on every port, unaligned INCR writes and reads to every slice, data read back
-     - not in the run
+     - passed
    * - ``test_smoke_registers``
      - layout
      - reset values from the header of ID, VERSION, CONFIG, STATUS.INIT_DONE, three partitions' entries, IRQ_STATUS, IRQ_ENABLE, ERR_CNT_DATA_CORR, ERR_LOG_STATUS and ECC_INJECT, PSLVERR on a write to ID and on reads of a misaligned and an unmapped offset, IRQ_ENABLE written and read back
-     - not in the run
+     - passed
    * - ``test_replay_backstop_after_reset``
      - layout
      - MON_REPLAY_BACKSTOP of every slice reads its reset value 0 with MON_SELECT.PARTITION 0 and 63
-     - not in the run
+     - passed
    * - ``test_bursts[bursts_every_shape]``
      - layout
      - every legal INCR and WRAP shape at every AxSIZE, aligned and unaligned INCR starts, random strobes, written and read back on another port
-     - not in the run
+     - passed
    * - ``test_bursts[bursts_strobes]``
      - layout
      - empty, full, sparse and single-byte strobes, a 4-byte beat with all strobes set, strobes that change by beat
-     - not in the run
+     - passed
    * - ``test_bursts[bursts_same_id_across_slices]``
      - layout
      - one ID streams reads and writes over every slice with memory jitter and some hits, order checked by the model
-     - not in the run
+     - passed
    * - ``test_bursts_same_id_across_slices_full``
      - full
      - the same over 16 slices
@@ -353,15 +353,15 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_bursts[bursts_wrap_split_behind_read]``
      - layout
      - a WRAP burst whose two lines are in two slices behind a same-ID read miss, at spacings 0 to 5, completion order asserted
-     - not in the run
+     - passed
    * - ``test_bursts[bursts_port_errors]``
      - layout
      - FIXED, 5 to 256 beats, AxSIZE 7, WRAP of 3 and 16 beats and an unaligned WRAP: SLVERR on every beat and on the B, beat counts asserted, zero data and no write checked by the model
-     - not in the run
+     - passed
    * - ``test_random_hot_lines_layout``
      - layout
      - 4,500 random bursts of every legal shape and the four hints, partitions 0 to 3, from every port to 24 hot lines, at backpressure 0, 0.3 and 0.6 on every channel with memory jitter
-     - not in the run
+     - passed
    * - ``test_random_hot_lines_full``
      - full
      - 4,500 random bursts from ten ports to hot lines in every slice
@@ -369,59 +369,59 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_random_long_layout``
      - layout
      - 20,000 random bursts in eight phases over 64 hot lines and 24 lines of one set, memory latencies drawn from 10 to 200 cycles and backpressure per phase
-     - not in the run
+     - passed
    * - ``test_errors[errors_memory_read]``
      - layout
      - SLVERR and DECERR fills in every slice: a read miss, a no-allocate read miss, a partial write miss and a group of requesters of one failing fill, and a full-line write that needs no fill, with every response checked by the model
-     - not in the run
+     - passed
    * - ``test_errors[errors_memory_write]``
      - layout
      - memory refuses a partial I/O write-around and the write-back of an evicted dirty line, in two sets: both port writes are answered OKAY
-     - not in the run
+     - passed
    * - ``test_errors[errors_reset_mid_traffic]``
      - layout
      - reset at three points of random traffic with backpressure, then traffic again
-     - not in the run
+     - passed
    * - ``test_errors[errors_reset_during_init]``
      - layout
      - reset while the tags are being initialized, then traffic
-     - not in the run
+     - passed
    * - ``test_errors_memory_read_logged``
      - layout
      - as ``errors_memory_read``, then ERR_CNT_MEM_READ grew by at least the failed fills, IRQ_STATUS.MEM_ERR is set and the last record has kind MEM_READ and a line-aligned address
-     - not in the run
+     - passed
    * - ``test_errors_memory_write_logged``
      - layout
      - a refused write-around and three refused write-backs of a clean: OKAY at the port, ERR_CNT_MEM_WRITE at least 4, the last record of kind MEM_WRITE with SLVERR; its address and IRQ_STATUS are not checked
-     - not in the run
+     - passed
    * - ``test_read_miss_of_dirty_victim_in_writeback``
      - layout
      - dirty lines evicted while the memory holds AW and W, then read back while their write-backs wait
-     - not in the run
+     - passed
    * - ``test_rmw_then_evict``
      - layout
      - design review case 3: a one-way partition, a partial write hit to a dirty line and then an evicting miss at spacings 0 to 5
-     - not in the run
+     - passed
    * - ``test_read_of_evicted_line_during_w``
      - layout
      - design review case 5: reads of freshly evicted lines at 24 spacings with random W backpressure
-     - not in the run
+     - passed
    * - ``test_partial_writearound_read``
      - layout
      - design review case 7: two partial I/O write-arounds to one line, then a read inside their 200-cycle write window, for 8 lines
-     - not in the run
+     - passed
    * - ``test_fill_error_full_secondaries``
      - layout
      - design review case 8: 14 requests to a line whose fill fails (SLVERR, then DECERR), each answered with the fill's response
-     - not in the run
+     - passed
    * - ``test_write_miss_fill_error``
      - layout
      - design review case 9: a partial write miss gets SLVERR from its failing fill while its port issues 100 more writes on the same IDs, each answered once and in order
-     - not in the run
+     - passed
    * - ``test_two_slices_one_port``
      - layout
      - design review case 15: one port interleaves 256 misses to one slice with 256 hits to the other
-     - not in the run
+     - passed
    * - ``test_two_slices_one_port_full``
      - full
      - the same with 16 slices in the response network
@@ -429,159 +429,159 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_write_back_buffer_full``
      - layout
      - 40 partial no-allocate write misses to one slice while every memory holds W for 1,500 cycles, so that the write-arounds fill the write-back buffer
-     - not in the run
+     - passed
    * - ``test_tag_double_pending_then_read``
      - layout
      - a double-bit tag flip, checked as applied, on the pending way of a read miss in every slice, partial writes merged from both ports, every response OKAY, then three reads of the line
-     - not in the run
+     - passed
    * - ``test_tag_double_several_pending_ways``
      - layout
      - double-bit tag flips on two and then three pending ways of one set, partial writes into the middle line and a read of a further line of the set: every response OKAY, every line read back, ERR_CNT_TAG_UNCORR grown by at least the number of ways
-     - not in the run
+     - passed
    * - ``test_exclusive_read_sets_monitor``
      - layout
      - in every slice, an exclusive read that misses and one that hits: the pair passes with EXOKAY and a second write of the pair gets OKAY
-     - not in the run
+     - passed
    * - ``test_exclusive_read_failed_fill_sets_no_monitor``
      - layout
      - an exclusive read whose fill gets SLVERR or DECERR returns that response, and an exclusive write on its ID then gets OKAY
-     - not in the run
+     - passed
    * - ``test_exclusive_cleared_by_performed_access``
      - layout
      - monitors of two ports and two IDs on one line, then a write, an atomic, a stash, a write-around or a passing exclusive write, on a line that misses and on one that hits: the exclusive writes of the other pairs then fail
-     - not in the run
+     - passed
    * - ``test_exclusive_failed_write_clears_nothing``
      - layout
      - exclusive writes of another port and another ID fail, and the pair that holds the monitor then passes
-     - not in the run
+     - passed
    * - ``test_exclusive_tag_rejected_write_clears_nothing``
      - layout
      - a write rejected with SLVERR for a double-bit tag error in its set, reads that return OKAY once the way with the error is invalidated, and then the pair passes
-     - not in the run
+     - passed
    * - ``test_exclusive_write_merged_into_failed_fill_clears_nothing``
      - layout
      - a monitored line is cleaned out, a read miss of it gets a failing fill and a partial write joins that miss: both get SLVERR and the pair still passes
-     - not in the run
+     - passed
    * - ``test_exclusive_least_recently_set_replaced``
      - layout
      - in every slice, 64 monitors, the first set again, then a 65th: only the least recently set one fails
-     - not in the run
+     - passed
    * - ``test_exclusive_pair_in_two_slices``
      - layout
      - one (port, ID) holds a monitor in every slice and each exclusive write passes, in both orders
-     - not in the run
+     - passed
    * - ``test_power_way_down_up_every_port``
      - layout
      - every port streams reads and writes while WAY_POWER goes through six masks (several ways per write, down and up in one write): POWER_BUSY after each write, POWER_DONE, WAY_POWER read back, the occupancy of each slice within its powered ways, every line read back at the end
-     - not in the run
+     - passed
    * - ``test_exclusive_pairs``
      - layout
      - a pair passes, its second write fails, another port's write clears the monitor, a locked access across two lines gets OKAY, the oldest of 65 monitors is replaced
-     - not in the run
+     - passed
    * - ``test_exclusive_race``
      - layout
      - design review case 4: exclusive writes of two ports to one line at spacings 0 to 5, exactly one EXOKAY
-     - not in the run
+     - passed
    * - ``test_atomics_every_operation``
      - layout
      - every opcode at both operand sizes, INCR and WRAP, CAS that swaps and that does not, all OKAY, and the CAS example of *Knighton-LLC interface* with its BUSER values
-     - not in the run
+     - passed
    * - ``test_atomics_racing_adds``
      - layout
      - 50 ADDs from every port to one doubleword: distinct old values and the final sum
-     - not in the run
+     - passed
    * - ``test_atomics_malformed``
      - layout
      - opcodes 11 and 15, AWLEN 1, FIXED, wrong AWSIZE for ADD and CAS, misaligned, AWLOCK: SLVERR with BUSER 0
-     - not in the run
+     - passed
    * - ``test_atomics_and_exclusives_racing_range_flush``
      - layout
      - 40 rounds of an atomic and an exclusive pair on one line while 12 clean-and-invalidate commands by range run on it
-     - not in the run
+     - passed
    * - ``test_stash_allocation_and_quota``
      - layout
      - a full-line stash reads no memory, a partial stash reads once, stash occupancy 2, a core read hit clears a stash bit, over its stash quota a stash is written around and allocates nothing
-     - not in the run
+     - passed
    * - ``test_stash_to_pending_miss_with_secondaries``
      - layout
      - a full or partial stash joins a pending read miss with five merged writes, then a read of the line
-     - not in the run
+     - passed
    * - ``test_partition_quota_and_counters``
      - layout
      - occupancy sampled under traffic against a quota of 24 and then a lowered quota of 8, MON_HITS and MON_MISSES against the model, MON_MEM_BYTES equal to 64 bytes per memory handshake of the slice
-     - not in the run
+     - passed
    * - ``test_quota_back_to_back``
      - layout
      - design review case 14: four rounds of 64 back-to-back misses of one partition at a quota of 16 from both ports, occupancy at most 16
-     - not in the run
+     - passed
    * - ``test_quota_shrink_mask_move``
      - layout
      - second review case 3: 96 lines of one partition, then quota 32 and a mask moved to ways 12 to 15, and three rounds of misses: occupancy sampled after every miss and at most 32 at the end
-     - not in the run
+     - passed
    * - ``test_partition_mask_shrunk_under_traffic``
      - layout
      - the masks of partitions 0 and 4 shrunk during random traffic, lines left in forbidden ways
-     - not in the run
+     - passed
    * - ``test_regulator_isolation``
      - layout
      - design review case 6: misses of a regulated partition (RATE 16, BURST 8) stay within BURST + RATE x T / 256 + 16 over 4,000 cycles while the other partition is served at least 90% of the hits it offers every other cycle
-     - not in the run
+     - passed
    * - ``test_regulator_throttles_beside_hits``
      - layout
      - 200 misses against 128 + T / 256 tokens in 2,000 cycles stay within the same bound; the hits of the other partition are offered but not checked
-     - not in the run
+     - passed
    * - ``test_partition_isolation``
      - layout
      - the isolation target (see Performance)
-     - not in the run
+     - passed
    * - ``test_partial_write_uncorrectable``
      - layout
      - second review case 5: a single-bit data flip corrected and counted once (the correction done), a double-bit flip gives SLVERR on both beats of a read, a partial write into the granule gets SLVERR and a covering write heals it
-     - not in the run
+     - passed
    * - ``test_evicted_uncorrectable_granule``
      - layout
      - design review case 7: a line with a double-bit granule is evicted, memory keeps its old bytes in that granule, and a read of the line is OKAY
-     - not in the run
+     - passed
    * - ``test_tag_double_pending``
      - layout
      - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY. The test does not check that the flip was applied.
-     - not in the run
+     - passed
    * - ``test_tag_single_hit_way_during_fill``
      - layout
      - a single-bit tag flip on the hit way while a fill targets the same set, reads of the line, ERR_CNT_TAG_CORR at least 1
-     - not in the run
+     - passed
    * - ``test_ecc_scrubber_corrects``
      - layout
      - the scrubber finds an injected single-bit error: a log record with SCRUB set and ERR_CNT_DATA_CORR at least 1
-     - not in the run
+     - passed
    * - ``test_clean_with_backpressure``
      - layout
      - design review case 10: a clean by range of 32 dirty lines with the memories holding AW and W for 600 cycles, memory compared with the model right after completion
-     - not in the run
+     - passed
    * - ``test_maint_invalidate_drops_dirty_lines``
      - layout
      - invalidate by partition discards 16 dirty lines, occupancy 0 afterwards, reads return memory's data
-     - not in the run
+     - passed
    * - ``test_maint_under_traffic``
      - layout
      - clean and clean-and-invalidate of all lines and of a partition, and a clean-and-invalidate by range, during random traffic
-     - not in the run
+     - passed
    * - ``test_maint_walk_internal_share``
      - layout
      - a clean of all lines with no traffic at INTERNAL_SHARE 4 takes at least 4 x 4,096 cycles
-     - not in the run
+     - passed
    * - ``test_power_down_under_traffic``
      - layout
      - WAY_POWER 0x00FF, 0x000F and 0xFFFF during random traffic, POWER_DONE after each
-     - not in the run
+     - passed
    * - ``test_atomics_reserved_opcodes``
      - layout
      - every reserved opcode (11 to 15) with AWSIZE 2 and 3, each SLVERR with BUSER 0
-     - not in the run
+     - passed
    * - ``test_read_hits``, ``test_hit_mix_strobed``, ``test_full_line_write_stream``, ``test_miss_stream_clean``, ``test_miss_stream_clean_with_hits``, ``test_miss_stream_dirty``, ``test_hit_latency``
      - layout
      - the throughput and latency targets, and MON_REPLAY_BACKSTOP 0 in every slice after the measurement (see Performance)
-     - not in the run (7)
+     - passed (7)
    * - ``test_read_hits_full``
      - full
      - read hits from the eight core ports into slice 0, one offered per cycle, over 20,000 cycles, against 0.95
@@ -601,47 +601,47 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_power_down_dirty_way``
      - layout
      - third review case 1: eight sets of every slice filled with 16 dirty lines, way 3 and then way 12 powered down while their lines are read and partly written until POWER_BUSY falls; asserts that some reads hit the dirty copy before the flush reached it and that the flush wrote lines of the way
-     - not in the run
+     - passed
    * - ``test_fill_errors_mshr_full``
      - layout
      - third review case 2: 96 to 128 read misses to one slice at memory latencies of 300, 200 and 120 cycles with a run of 64 DECERR fills: exactly 64 reads get DECERR and misses waited while 64 memory reads were outstanding
-     - not in the run
+     - passed
    * - ``test_read_hit_behind_locked_bank``
      - layout
      - third review case 3: 8 to 12 partial writes from both ports to one line of bank 0, then one or three read hits in bank 1 at offsets 0 to 13 cycles and nothing after; asserts that some read met 8 waiting writes
-     - not in the run
+     - passed
    * - ``test_merge_walk_beside_locked_row``
      - layout
      - third review case 4: a read miss with one or two read secondaries and a partial-write secondary, while both ports send 12 partial write hits each to one line of bank 0 from 6 to 39 cycles before the fill; asserts that some fill met 8 waiting writes with the write secondary joined
-     - not in the run
+     - passed
    * - ``test_exclusive_miss_then_hit_same_id``
      - layout
      - third review case 5: exclusive reads on one ID of a missing line X and then, 0 to 40 cycles later, of a hitting line Z, from each port; the exclusive write of Z gets EXOKAY and that of X OKAY, in both orders
-     - not in the run
+     - passed
    * - ``test_monitor_counts_after_reset``
      - layout
      - third review case 6: MON_HITS and MON_MISSES of all 64 partitions of every slice before any traffic and after a short stream, after the first reset and after a reset in mid-traffic, against the model
-     - not in the run
+     - passed
    * - ``test_exclusive_write_across_retirement``
      - layout
      - third review case 7: a monitor on line X, a partial write miss of X from the other port, read hits to X's bank, and the exclusive write of X swept from 6 cycles before to 24 cycles after the fill; outcomes checked by the model, and asserts that the sweep crossed the retirement
-     - not in the run
+     - passed
    * - ``test_invalidate_range_walked_by_way``
      - layout
      - an invalidate by a range longer than a slice (a walk by set and way) with dirty lines just inside and outside both ends and writes of outside lines in the same sets during the walk: inside lines read memory's data, outside lines keep theirs
-     - not in the run
+     - passed
    * - ``test_invalidate_partition_beside_other_partition``
      - layout
      - an invalidate of one partition while dirty lines of another share its sets and are written during the walk: only the first partition's lines go
-     - not in the run
+     - passed
    * - ``test_all_features_layout[11]``, ``[12]``, ``[13]``
      - layout
      - the all-feature random test (see Invariants)
-     - not in the run (3)
+     - passed (3)
    * - ``test_all_features_full_table_layout``
      - layout
      - the full-size case table of the all-feature test on seed 21 at the layout size (see Size of the full-size run)
-     - not in the run
+     - passed
    * - ``test_all_features_full``
      - full
      - the all-feature test at the full size; an expected failure, not strict, until a full-size run has finished
@@ -650,7 +650,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-Only the hardest units have a testbench of their own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). Every unit test runs in ``make test``. In the CI run named under Status, the 171 unit tests gave 171 not in the run.
+Only the hardest units have a testbench of their own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says.
 
 .. list-table::
    :header-rows: 1
@@ -663,452 +663,452 @@ Only the hardest units have a testbench of their own. Each builds the unit from 
    * - ``test_secded[64]``, ``[40]``, ``[47]``
      - DATA_W 64, 40, 47
      - encoder and decoder against the reference code: 32 clean words, then every single and every double flip of the codeword (corrected, or flagged as double)
-     - not in the run (3)
+     - passed (3)
    * - ``test_fifo[16-4-0]``, ``[8-5-1]``, ``[8-1-0]``, ``[4-1-1]``
      - WIDTH-DEPTH-FALL_THROUGH
      - ``kn_fifo`` against a queue model in fill, drain and balanced phases with resets in traffic: count, full, empty and head every cycle, bypass of the fall-through build
-     - not in the run (4)
+     - passed (4)
    * - ``test_rr_arb[5]``, ``[1]``
      - N 5, 1
      - ``kn_rr_arb`` against a round-robin model: random held requests wait at most N - 1 grants, saturated grants rotate evenly, a grant without accept stays
-     - not in the run (2)
+     - passed (2)
    * - ``test_credit_cnt[4]``, ``[1]``, ``[7]``
      - DEPTH 4, 1, 7
      - count and available flag every cycle under random sends and late returns, reset in traffic
-     - not in the run (3)
+     - passed (3)
    * - ``test_ram[behavioral-1rw-64-32]``, ``[behavioral-1r1w-100-40]``, ``[asap7-1rw-2048-70]``, ``[asap7-1rw-300-40]``, ``[asap7-1rw-64-48]``, ``[asap7-1r1w-256-47]``, ``[asap7-1r1w-100-130]``, ``[asap7-1r1w-32-64]``, ``[asap7-1rw-600-80]``, ``[asap7-1r1w-300-100]``, ``[asap7-1r1w-64-24]``, ``[asap7-1r1w-40-72]``, ``[asap7-1r1w-8-521]``, ``[asap7-1r1w-64-12]``, ``[asap7-1rw-16-80]``, ``[asap7-1r1w-16-256]``, ``[asap7-1r1w-16-257]``
      - build-kind-DEPTH-WIDTH
      - the behavioral models and the ASAP7 wrappers on macros and flops under random reads, writes and power-down windows: every defined read against the written rows, read-write collisions reached
-     - not in the run (17)
+     - passed (17)
    * - ``test_ram_mapping[1rw-2048-70]``, ``[1rw-300-40]``, ``[1rw-64-48]``, ``[1r1w-256-47]``, ``[1r1w-100-130]``, ``[1r1w-32-64]``, ``[1rw-600-80]``, ``[1r1w-300-100]``, ``[1r1w-64-24]``, ``[1r1w-40-72]``, ``[1r1w-8-521]``, ``[1r1w-64-12]``, ``[1rw-16-80]``, ``[1r1w-16-256]``, ``[1r1w-16-257]``
      - kind-DEPTH-WIDTH
      - the ASAP7 wrapper maps to flops or to macros as the reference rule says, and for macros the shape, rows and columns of the tiling
-     - not in the run (15)
+     - passed (15)
    * - ``test_reset_sync[2]``, ``[3]``
      - STAGES 2, 3
      - assertion reaches the output without a clock edge, release takes exactly STAGES edges
-     - not in the run (2)
+     - passed (2)
    * - ``test_clk_gate``
      - 
      - clock pulses follow the enable sampled in the low phase, test enable, no glitch on an enable change in the high phase
-     - not in the run
+     - passed
    * - ``test_csr[reset_values_and_access-layout]``, ``[reset_values_and_access-full]``
      - layout, full
      - every register's reset value, partition entries, refused writes to read-only registers, writable and reserved bits, write-only and W1C registers
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[held_until_init-layout]``, ``[held_until_init-full]``
      - layout, full
      - an APB access in the first cycle after reset is held until every slice has initialized and answered right after, later accesses without wait states
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[slave_errors-layout]``, ``[slave_errors-full]``
      - layout, full
      - PSLVERR and no effect for unmapped and unaligned addresses, partial strobes, illegal SCRUB_CTRL, INTERNAL_SHARE, MON_SELECT, ECC_INJECT, MAINT_CMD, range past 2^48, a command or WAY_POWER write while busy, illegal quota and regulator values
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[partition_broadcast-layout]``, ``[partition_broadcast-full]``
      - layout, full
      - partition register writes broadcast to every slice with index and fields
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[injection-layout]``, ``[injection-full]``
      - layout, full
      - ECC_INJECT fields reach the selected slice as a flip request, which is held until applied and then clears ARM
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[inject_during_flip-layout]``, ``[inject_during_flip-full]``
      - layout, full
      - a write of ECC_INJECT around the flip of the armed request is neither lost nor applied twice
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[error_log-layout]``, ``[error_log-full]``
      - layout, full
      - error events of every slice and kind: the 8-record log in order, counters, overflow, the IRQ bits, record fields and pop
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[interrupts-layout]``, ``[interrupts-full]``
      - layout, full
      - IRQ_STATUS set by events and cleared by writing one, ``irq_o`` following IRQ_ENABLE
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[monitor_read-layout]``, ``[monitor_read-full]``
      - layout, full
      - every monitor register read from the selected slice over the status bus, PREADY only after the slice answers, MON_MEM_BYTES_HI from the register block
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[maintenance-layout]``, ``[maintenance-full]``
      - layout, full
      - MAINT_CMD decoded to every slice, MAINT_BUSY until the last slice is done, MAINT_DONE
-     - not in the run (2)
+     - passed (2)
    * - ``test_csr[way_power-layout]``, ``[way_power-full]``
      - layout, full
      - WAY_POWER to every slice, POWER_BUSY until the last slice has switched, POWER_DONE, SCRUB_CTRL fields to the slices
-     - not in the run (2)
+     - passed (2)
    * - ``test_data[test_hits]``
      - NUM_SETS 16
      - full-line writes, then read hits across banks and ways with their data and EXOKAY; a read hit answers three cycles after its T5 issue
-     - not in the run
+     - passed
    * - ``test_data[test_partial_writes]``
      - NUM_SETS 16
      - partial write hits merge their bytes and are acknowledged after the ECC check, full-line overwrites in order, WDB lines released
-     - not in the run
+     - passed
    * - ``test_data[test_atomics]``
      - NUM_SETS 16
      - every atomic at 32 and 64 bits on a hit: old value returned, new value stored, CAS with match and mismatch
-     - not in the run
+     - passed
    * - ``test_data[test_rmw_lock_victim]``
      - NUM_SETS 16
      - first review case 3: a victim read of the row right behind a partial write hit carries the write, and the row shows locked in T2 until the RMW write is done
-     - not in the run
+     - passed
    * - ``test_data[test_ecc]``
      - NUM_SETS 16
      - single errors in data and check bits corrected and reported with a correction request, double errors give SLVERR and an event, a partial write into a double-error granule stores its bytes and answers SLVERR, a victim read clears that granule's strobes, a covering write heals it
-     - not in the run
+     - passed
    * - ``test_data[test_fill_merge]``
      - NUM_SETS 16
      - fills with 8 mixed secondaries: reads see the line merged so far, writes and atomics acknowledged with the fill's response and old value, the merged line in the bank, back-to-back walks at most 2 cycles apart, a no-allocate entry's bytes to its write-back entry
-     - not in the run
+     - passed
    * - ``test_data[test_fill_error]``
      - NUM_SETS 16
      - a SLVERR fill: every requester gets SLVERR, writes dropped and their WDB lines freed, the bank keeps its line
-     - not in the run
+     - passed
    * - ``test_data[test_rsp_full_merge_wait]``
      - NUM_SETS 16
      - second review case 4: with the port's credits held, hits fill the response FIFO and the merge waits for an entry, nothing lost
-     - not in the run
+     - passed
    * - ``test_data[test_bank_flood_fill]``
      - NUM_SETS 16
      - second review case 2: a bank flooded with read hits in every slot while its fill waits; the fill completes within the starvation bound plus 8 cycles
-     - not in the run
+     - passed
    * - ``test_data[test_hit_throughput]``
      - NUM_SETS 16
      - random hits in every pick slot: read hits at 0.95 lines per cycle or more and a 2:1 mix with partial write hits at 0.85 or more, at the slice
-     - not in the run
+     - passed
    * - ``test_data[test_scrub_and_fix]``
      - NUM_SETS 16
      - a scrub read reports with SCRUB set and asks for a correction, after which a second scrub and a read find the row clean; a double error is reported as uncorrectable
-     - not in the run
+     - passed
    * - ``test_data[test_correction_silent]``
      - NUM_SETS 16
      - an ECC correction reports no event of its own
-     - not in the run
+     - passed
    * - ``test_data[test_heal_then_clean]``
      - NUM_SETS 16
      - a partial write covering a double-error granule heals it, so a later clean or victim read carries every strobe, also right after the healing write
-     - not in the run
+     - passed
    * - ``test_data[test_inject_held_once]``
      - NUM_SETS 16
      - found during design case 8: a held CSR request flips exactly one row write
-     - not in the run
+     - passed
    * - ``test_data[test_inject_withdrawn]``
      - NUM_SETS 16
      - a request withdrawn before any row write flips nothing, nor does a tag request that replaces it, and the next data request flips exactly one write
-     - not in the run
+     - passed
    * - ``test_data[test_err_granule_rule]``
      - NUM_SETS 16
      - a data error record names the lowest granule of its own kind
-     - not in the run
+     - passed
    * - ``test_data[test_err_record_line]``
      - NUM_SETS 16
      - a read's data error record carries the line address that the tag pipe passed
-     - not in the run
+     - passed
    * - ``test_data[test_error_burst_backpressure]``
      - NUM_SETS 16
      - a burst of reads that find errors while the event and correction ports are held: no event lost or duplicated, every single error corrected
-     - not in the run
+     - passed
    * - ``test_data[test_ack_reserve_merge]``
      - NUM_SETS 16
      - third review case 4: partial write hits queued behind a row lock hold the acknowledgement entries while a merge walk of a read and a write secondary starts at twelve offsets; every request answered within a 400-cycle watchdog
-     - not in the run
+     - passed
    * - ``test_dist_random[p2s2-1]``, ``[p2s2-2]``, ``[p3s4-1]``
      - ports and slices 2 and 2, 3 and 4
      - 1,500 random bursts per port with out-of-order slices and R and B backpressure, then all bursts on one ID: line requests, headers, data and strobes, and every R and B against the burst split of ``dv/model``
-     - not in the run (3)
+     - passed (3)
    * - ``test_dist_shapes[p2s2]``, ``[p3s4]``
      - 2 and 2, 3 and 4
      - every INCR and WRAP shape of one to four beats at edge offsets from every port, reads and writes
-     - not in the run (2)
+     - passed (2)
    * - ``test_dist_reset``
      - 3 and 4
      - reset in mid-traffic and a one-cycle reset with the masters waiting, then traffic from the first open cycle; no ready before initialization
-     - not in the run
+     - passed
    * - ``test_dist_stream``
      - 2 and 2
      - one port's single-line reads of one ID to one slice at 0.95 lines per cycle or more, and 0.5 with two response credits
-     - not in the run
+     - passed
    * - ``test_dist_latency``
      - 2 and 2
      - an unloaded read adds exactly 2 cycles on the request side and 2 on the response side
-     - not in the run
+     - passed
    * - ``test_dist_full``
      - 10 ports, 16 slices
      - 60 random bursts per port at the full size
-     - not in the run
+     - passed
    * - ``test_dist_stream_two_ports``
      - 2 and 2
      - two ports stream reads over both slices in opposite order, each at 0.95 lines per cycle or more
-     - not in the run
+     - passed
    * - ``test_ingress[test_unloaded_and_init]``
      - 4 ports, 2 core
      - nothing is picked and no credit returns before initialization, then a landed flit is picked in the next cycle
-     - not in the run
+     - passed
    * - ``test_ingress[test_pick_priority]``
      - 4 ports, 2 core
      - replays first and regardless of admit, then fill-error invalidations, then maintenance and ECC corrections, then ports; an empty-slot request leaves the slot empty
-     - not in the run
+     - passed
    * - ``test_ingress[test_inval_bound]``
      - 4 ports, 2 core
      - a fill-error invalidation is picked in its third cycle behind ready replays, and an empty-slot request holds back everything but an invalidation at its bound
-     - not in the run
+     - passed
    * - ``test_ingress[test_fairness]``
      - 4 ports, 2 core
      - with every port saturated the three queues and the ports of a queue take turns
-     - not in the run
+     - passed
    * - ``test_ingress[test_full_buffers]``
      - 4 ports, 2 core
      - with admit low the FIFOs fill and the source stops for credits, nothing lost, order per port, every credit returned
-     - not in the run
+     - passed
    * - ``test_ingress[test_wdb_allocation]``
      - 4 ports, 2 core
      - writes take free WDB lines at the pick, a full WDB stops writes but not reads, lines read back as written
-     - not in the run
+     - passed
    * - ``test_ingress[test_maint_share]``
      - 4 ports, 2 core
      - maintenance and ECC corrections take at most their share of picks in any 16 slots and get them while ports are busy
-     - not in the run
+     - passed
    * - ``test_ingress[test_regulator]``
      - 4 ports, 2 core
      - a regulated partition whose requests all miss is admitted at RATE per 256 cycles while another keeps its share
-     - not in the run
+     - passed
    * - ``test_maint[range_walk-s4_i2]``, ``[range_walk-layout_i1]``
      - 4 slices of 64 sets (slice 2), 2 of 256 (slice 1)
      - five ranges walked by address: exactly the lines of the slice in the range, in order, with the right operation
-     - not in the run (2)
+     - passed (2)
    * - ``test_maint[set_way_walks-s4_i2]``, ``[set_way_walks-layout_i1]``
      - as above
      - a long range, a partition and all scopes walk every set and way in order
-     - not in the run (2)
+     - passed (2)
    * - ``test_maint[completion_waits_for_tracked-s4_i2]``, ``[completion_waits_for_tracked-layout_i1]``
      - as above
      - a command completes only after the writes tracked at its start (held up to 1,200 cycles) and those it caused have their B
-     - not in the run (2)
+     - passed (2)
    * - ``test_maint[power_down_and_up-s4_i2]``, ``[power_down_and_up-layout_i1]``
      - as above
      - power-down leaves the allocation mask at once, flushes the way set by set, then powers it down; power-up rewrites it before it can be allocated
-     - not in the run (2)
+     - passed (2)
    * - ``test_maint[scrub_cadence-s4_i2]``, ``[scrub_cadence-layout_i1]``
      - as above
      - scrub steps exactly INTERVAL cycles apart in set and way order, one per accepted slot at interval 1, powered-down ways skipped
-     - not in the run (2)
+     - passed (2)
    * - ``test_mshr_mem[test_read_miss_dirty_victim]``
      - 64 MSHRs, 32 write-back and 64 tracking entries
      - a read of an evicted line whose whole line waits in the write-back buffer is forwarded without a memory read; a read issued at the eviction, before the victim data is in, reads memory only after the B
-     - not in the run
+     - passed
    * - ``test_mshr_mem[test_forward_during_w]``
      - as above
      - forwarding in the cycle the memory accepts that entry's W, with random W backpressure (first review case 5)
-     - not in the run
+     - passed
    * - ``test_mshr_mem[test_write_arounds_then_read]``
      - as above
      - two partial write-arounds, then a read that is issued only after the last B and never forwards (first review case 7)
-     - not in the run
+     - passed
    * - ``test_mshr_mem[test_fill_error_full_secondaries]``
      - as above
      - a SLVERR fill with eight requesters and more queued: every requester gets SLVERR, the error is logged, the next read is good
-     - not in the run
+     - passed
    * - ``test_mshr_mem[test_secondary_at_fill]``
      - as above
      - a secondary swept across the merge start and end, with full and half pop rates (first review case 2)
-     - not in the run
+     - passed
    * - ``test_mshr_mem[test_random_mix]``
      - as above
      - random reads, writes, evictions and write-arounds on few lines with backpressure, reservations and forwards reached
-     - not in the run
+     - passed
    * - ``test_mshr_mem[test_reuse_period]``
      - as above
      - 2,500 misses with an 80-cycle memory: the mean period from one allocation of an entry to the next is at most 91 cycles
-     - not in the run
+     - passed
    * - ``test_mshr_mem[test_byte_counters]``
      - as above
      - memory byte counters per partition under traffic, read over the status bus, never above or below the bytes moved
-     - not in the run
+     - passed
    * - ``test_mshr_mem[test_repair_hold]``
      - as above
      - an entry whose way a lookup names as uncorrectable stays pending after its fill until a later lookup returns its record and its write is reported in T4, then retires
-     - not in the run
+     - passed
    * - ``test_repl[hit_miss_counts]``
      - NUM_SETS 16
      - random traffic of four partitions with monitor reads at every spacing, every count against the reference
-     - not in the run
+     - passed
    * - ``test_replay_q[long_wait_keeps_line_order]``
      - NUM_SETS 16
      - a read waits while more than 2,047 new operations are picked, and a younger write to its line still commits after it
-     - not in the run
+     - passed
    * - ``test_replay_q[mshr_waiter_after_long_wait]``
      - NUM_SETS 16
      - after such a wait the freed MSHR goes to the older of two waiting misses
-     - not in the run
+     - passed
    * - ``test_replay_q[backstop_wakes_lost_event]``
      - NUM_SETS 16
      - a miss whose RMW-done event is lost is woken by the backstop BACKSTOP cycles after its push, commits, and the slice counts one backstop wake
-     - not in the run
+     - passed
    * - ``test_tagpipe[basic_policy]``
      - NUM_SETS 16
      - reads, full and partial writes, atomics, an I/O write, a stash and no-allocate requests on a few lines, every commit against the reference, then the occupancy counters
-     - not in the run
+     - passed
    * - ``test_tagpipe[pairs_same_line_and_set]``
      - NUM_SETS 16
      - every pair of reads, full and partial writes, atomics and stashes on one line or one set at distances 1 to 5, the line absent, clean, dirty or pending, per-line age order at every commit, no tag error event
-     - not in the run
+     - passed
    * - ``test_tagpipe[storm_full_tables]``
      - NUM_SETS 16
      - 2,500 random operations on 8 lines with 3 MSHRs, 2 write-back, 3 tracking and 2 response entries: order replays and a full MSHR table reached, a secondary list reaches 8
-     - not in the run
+     - passed
    * - ``test_tagpipe[exclusive_two_ports]``
      - NUM_SETS 16
      - exclusive reads from two ports, then exclusive writes at spacings 0 to 5, line absent or present
-     - not in the run
+     - passed
    * - ``test_tagpipe[quota_shrink_and_mask_move]``
      - NUM_SETS 16
      - a partition above its quota and one whose mask moved evict their own lines without allocating
-     - not in the run
+     - passed
    * - ``test_tagpipe[tag_errors_with_fill]``
      - NUM_SETS 16
      - single and double tag errors on the hit way while a fill targets the set, events of the right kind
-     - not in the run
+     - passed
    * - ``test_tagpipe[maintenance_and_fill_error]``
      - NUM_SETS 16
-     - clean and invalidate by line and by way, and a fill-error invalidation, without tag error events
-     - not in the run
+     - clean and invalidate by line and by way, and a fill-error invalidation, each commit against the reference
+     - passed
    * - ``test_tagpipe[way_power_cycle_under_traffic]``
      - NUM_SETS 16
      - an empty way outside the mask powered down and up under traffic looks empty afterwards, no tag error reported
-     - not in the run
+     - passed
    * - ``test_tagpipe[inject_request_held]``
      - NUM_SETS 16
      - one arming flips exactly one tag write however long the request is held
-     - not in the run
+     - passed
    * - ``test_tagpipe[inject_withdrawn]``
      - NUM_SETS 16
      - a withdrawn request flips nothing, the one that replaces it exactly one write
-     - not in the run
+     - passed
    * - ``test_tagpipe[tag_error_events_backpressure]``
      - NUM_SETS 16
      - more tag errors than the event FIFO holds while the log is not ready, each reported once, the FIFO full reached
-     - not in the run
+     - passed
    * - ``test_tagpipe[exclusive_read_fill_error]``
      - NUM_SETS 16
      - an exclusive read whose fill fails sets no monitor, one with a good fill sets it when the fill is done
-     - not in the run
+     - passed
    * - ``test_tagpipe[exclusive_write_merged_into_fill]``
      - NUM_SETS 16
      - a write merged into a failing fill clears no monitor, one merged into a good fill clears its line's monitors when the fill is done
-     - not in the run
+     - passed
    * - ``test_tagpipe[fill_errors_with_mshr_table_full]``
      - NUM_SETS 16
      - 8 MSHRs, 24 misses whose fills all fail: one invalidation per miss, misses waited for an MSHR, every operation commits (third review case 2)
-     - not in the run
+     - passed
    * - ``test_tagpipe[response_count_raised_without_free]``
      - NUM_SETS 16
      - hits replayed on response counts capped to zero commit once the caps lift with no entry freed (third review case 3)
-     - not in the run
+     - passed
    * - ``test_tagpipe[exclusive_deferred_set_then_hit]``
      - NUM_SETS 16
      - exclusive reads of a missing line X and then of a hitting line Z on one pair: the monitor ends on Z, exclusive accesses waited for the deferred set (third review case 5)
-     - not in the run
+     - passed
    * - ``test_tagpipe[exclusive_write_across_deferred_update]``
      - NUM_SETS 16
      - an exclusive write at every offset around the retirement of an MSHR with a deferred clear or set, first lookups at offsets 1 and 2 reached (third review case 7)
-     - not in the run
+     - passed
    * - ``test_tagpipe[exclusive_write_beside_deferred_update]``
      - NUM_SETS 16
      - exclusive reads and writes of a hitting line while another line's deferred set retires; an exclusive write lost its lookup to the update and replayed
-     - not in the run
+     - passed
    * - ``test_tagpipe[tag_errors_two_pending_ways]``, ``[tag_errors_three_pending_ways]``, ``[tag_errors_pending_and_lost_ways]``
      - NUM_SETS 16
      - two or three uncorrectable pending ways in one set, with a lost way in the third: repairs in way order, one replay per extra pass, every event against the reference
-     - not in the run (4)
+     - passed (4)
    * - ``test_tagpipe_models[t4_replay_overturns_t3]``
      - NUM_SETS 16
      - pipeline-model counterexample: a full-line write miss replays in T4 on a full acknowledgement FIFO while a miss to its set is in T3
-     - not in the run
+     - passed
    * - ``test_tagpipe_models[mshr_wake_after_fill]``
      - NUM_SETS 16
      - pipeline-model counterexample: a miss waiting for the only MSHR reaches T4 at every offset around the fill and retirement, and completes
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[secondary_list_limit_back_to_back]``
      - NUM_SETS 16
      - lists of 5, 6 and 7 entries and three more requests on consecutive cycles: the ninth request replays
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[dirty_victim_then_miss_to_it]``
      - NUM_SETS 16
      - a miss to an evicted dirty line at distances 1 to 3 waits for its B and does not forward, one-way and two-way masks
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[memory_write_room_back_to_back]``
      - NUM_SETS 16
      - write-arounds at distances 1 and 2 with one free write-back entry, with and without an older waiter
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[full_set_misses_back_to_back]``
      - NUM_SETS 16
      - misses to a full set at distances 1 to 3: a pending way is not the next victim, RRIP state carried over
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[exclusive_writes_behind_plain_write]``
      - NUM_SETS 16
      - exclusive writes of two monitor holders at distances 1 and 2 (and 2 and 3) behind a plain write both fail
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[exclusive_pair_two_lines]``
      - NUM_SETS 16
      - one pair reads two lines exclusively at distances 1 to 4 and keeps one monitor, on the second
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[monitors_full_oldest_replaced]``
      - NUM_SETS 16
      - with all 64 monitors valid a new read takes the oldest while its owner's write follows at distances 1 to 3 and fails
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[fill_error_invalidation_in_busy_set]``
      - NUM_SETS 16
      - a fill-error invalidation among operations of its set at distances 1 and 2 on both sides never replays
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[stash_quota_with_allocations_in_flight]``
      - NUM_SETS 16
      - stash misses at distances 1 and 2 one and two below the stash quota, and a core read hit clearing the stash bit behind a stash hit
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[stash_quota_behind_stash_hit]``
      - NUM_SETS 16
      - a stash miss behind a stash hit that raises no occupancy allocates with the stash bit at distances 1 to 3
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[stash_quota_behind_other_partition_stash_hit]``
      - NUM_SETS 16
      - a stash hit of partition 1 raises partition 2 to its stash quota, and a stash miss of partition 2 at distances 1 to 3 is written around
-     - not in the run
+     - passed
    * - ``test_tagpipe_overlap[quota_behind_non_allocating_miss]``
      - NUM_SETS 16
      - a miss one below the quota behind a miss that does not allocate takes the lowest invalid way
-     - not in the run
+     - passed
    * - ``test_tagpipe_repair[repair_retire_between_passes]``
      - NUM_SETS 16
      - two uncorrectable pending ways, the MSHR of the second filled between the passes: it retires only after the second pass, the read allocates and the line still hits
-     - not in the run
+     - passed
    * - ``test_tagpipe_repair[two_lost_ways_occupancy]``
      - NUM_SETS 16
      - two lost ways found by one read: SLVERR, both invalidated, occupancy falls by two
-     - not in the run
+     - passed
    * - ``test_tagpipe_repair[lost_way_partition_bits_flipped]``
      - NUM_SETS 16
      - a lost way whose flip hits its partition field: partition 0 must lose the line from its occupancy. Strict expected failure, because the decrement takes the partition from the uncorrectable codeword.
-     - not in the run
+     - expected failure (strict), as marked
    * - ``test_tagpipe_repair[repair_passes_with_event_fifo_full]``
      - NUM_SETS 16
      - repair passes that find the event FIFO full replay without a repair, and after the log drains every way is reported once
-     - not in the run
+     - passed
    * - ``test_tagpipe_repair[repair_passes_many_readers]``
      - NUM_SETS 16
      - six readers of a set with three uncorrectable pending ways all commit within a bound
-     - not in the run
+     - passed
    * - ``test_tagpipe_repair[repair_passes_scrub_step]``
      - NUM_SETS 16
      - a scrub step in such a set repairs both ways, replays once and commits
-     - not in the run
+     - passed
    * - ``test_tagpipe_repair[repair_fill_invalidation_beside_pending_way]``
      - NUM_SETS 16
      - a fill-error invalidation of one pending way beside another: invalidated without a replay, the other repaired by a later read
-     - not in the run
+     - passed
 
 Reference model self-tests
 --------------------------
 
-``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. In the CI run named under Status, the 135 tests gave 135 not in the run.
+``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 135 passed in the CI run named under Status.
 
 .. list-table::
    :header-rows: 1
@@ -1280,7 +1280,7 @@ The cover points are cocotb-coverage points sampled in every top-level test. Eac
 
 The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
-The result column gives the bins hit in the CI run named under Status, from the databases of its top-level tests merged as ``make coverage`` merges them (``build/coverage/cover_points.yml``), and the fewest hits of any bin of the point. The port and slice bins are those of the layout build, and the full-size tests do not run in CI, so they add no hits. A failing test writes no database.
+The result column gives the bins hit in the CI run named under Status, from the databases of its top-level tests merged as ``make coverage`` merges them (``build/coverage/cover_points.yml``), and the fewest hits of any bin of the point. The full-size tests do not run in CI, so they add no hits, and a failing test writes no database.
 
 .. list-table::
    :header-rows: 1
@@ -1293,59 +1293,59 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.request.kind``
      - read, write (2)
      - AR and AW handshakes
-     - 2 of 2 hit, fewest 4049 (write)
+     - 2 of 2 hit, fewest 44,548 (write)
    * - ``top.request.length``
      - 0, 1, 2, 3, long (5)
      - AR and AW, AxLEN (long is more than four beats)
-     - 5 of 5 hit, fewest 376 (long)
+     - 5 of 5 hit, fewest 384 (long)
    * - ``top.request.size``
      - 0, 1, 2, 3, 4, 5, 6 (7)
      - AR and AW, AxSIZE
-     - 7 of 7 hit, fewest 644 (0)
+     - 7 of 7 hit, fewest 5,250 (1)
    * - ``top.request.burst``
      - FIXED, INCR, WRAP (3)
      - AR and AW, AxBURST
-     - 3 of 3 hit, fewest 380 (FIXED)
+     - 3 of 3 hit, fewest 385 (FIXED)
    * - ``top.request.unaligned``
      - False, True (2)
      - AR and AW, start address against AxSIZE
-     - 2 of 2 hit, fewest 792 (True)
+     - 2 of 2 hit, fewest 7,480 (True)
    * - ``top.request.line_requests``
      - 0, 1, 2, 3, 4 (5)
      - AR and AW, split by the model's burst rules (0 for a burst answered at the port)
-     - 5 of 5 hit, fewest 119 (4)
+     - 5 of 5 hit, fewest 903 (0)
    * - ``top.request.wrap_revisits_line``
      - False, True (2)
      - AR and AW, a WRAP burst that visits one line twice
-     - 2 of 2 hit, fewest 36 (True)
+     - 2 of 2 hit, fewest 380 (True)
    * - ``top.request.slices``
      - 0, 1, 2 (3)
      - AR and AW, slices touched by the burst (0 for a burst answered at the port)
-     - 3 of 3 hit, fewest 732 (2)
+     - 3 of 3 hit, fewest 903 (0)
    * - ``top.request.port``
      - 0, 1 (2)
      - AR and AW, the ports of the build
-     - 2 of 2 hit, fewest 4393 (0)
+     - 2 of 2 hit, fewest 44,609 (1)
    * - ``top.request.slice``
      - 0, 1 (2)
      - AR and AW, the slice of the first line, the slices of the build
-     - 2 of 2 hit, fewest 7596 (1)
+     - 2 of 2 hit, fewest 30,263 (1)
    * - ``top.request.hint``
      - 0, 1, 2, 3 (4)
      - AR and AW, AxUSER hint
-     - 4 of 4 hit, fewest 337 (1)
+     - 4 of 4 hit, fewest 7,742 (2)
    * - ``top.request.exclusive``
      - False, True (2)
      - AR and AW, AxLOCK
-     - 2 of 2 hit, fewest 611 (True)
+     - 2 of 2 hit, fewest 1,438 (True)
    * - ``top.request.stash``
      - False, True (2)
      - AW, stash hint
-     - 2 of 2 hit, fewest 245 (True)
+     - 2 of 2 hit, fewest 256 (True)
    * - ``top.request.atomic``
      - 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15 (16)
      - AW, atomic opcode 0 to 15, 11 to 15 reserved
-     - 16 of 16 hit, fewest 2 (13)
+     - 16 of 16 hit, fewest 4 (13)
    * - ``top.request.shape``
      - burst (3) x length (5) x size (7), 105 bins
      - the cross of burst, length and size
@@ -1353,51 +1353,51 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.read.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - R beats
-     - 4 of 4 hit, fewest 114 (DECERR)
+     - 4 of 4 hit, fewest 330 (DECERR)
    * - ``top.write.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - B responses
-     - 4 of 4 hit, fewest 32 (DECERR)
+     - 4 of 4 hit, fewest 44 (DECERR)
    * - ``top.memory.read_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory R
-     - 3 of 3 hit, fewest 19 (SLVERR)
+     - 3 of 3 hit, fewest 30 (SLVERR)
    * - ``top.memory.write_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory B
-     - 3 of 3 hit, fewest 6 (SLVERR)
+     - 3 of 3 hit, fewest 12 (DECERR)
    * - ``top.memory.strobes``
      - full, none, partial (3)
      - memory W strobes
-     - 3 of 3 hit, fewest 37 (none)
+     - 3 of 3 hit, fewest 132 (none)
    * - ``top.id.outstanding``
      - 1, 2, 3, 4, 5, 6, 7, 8 (8)
      - AR, reads then outstanding on the ID in the model
-     - 8 of 8 hit, fewest 70 (7)
+     - 8 of 8 hit, fewest 415 (7)
    * - ``top.line.read_kind``
      - answered_at_port, behind_memory_write, fill_error, hit, miss, secondary (6)
      - memory traffic of the line between AR and the last R: a memory read started in that window is a miss, one already outstanding at the AR a secondary, an outstanding memory write a wait behind it, an error response while the line's fill failed a fill error, and no memory read a hit
-     - 6 of 6 hit, fewest 36 (behind_memory_write)
+     - 6 of 6 hit, fewest 334 (fill_error)
    * - ``top.line.write_kind``
      - answered_at_port, fetch_merge, fill_error, full_line_no_read, joined_miss, partial_no_read, write_around (7)
      - as for reads, between AW and B; a write-around is a memory W whose strobes equal the request's bytes of the line
-     - 7 of 7 hit, fewest 42 (fill_error)
+     - 7 of 7 hit, fewest 61 (fill_error)
    * - ``top.replay.condition``
      - fill_merge_closing, line_rmw_in_flight, mshr_table_full, response_fifo_pressure, secondary_list_full, tracked_memory_write, victim_row_rmw_locked, write_back_buffer_full, write_behind_no_allocate_read, write_tracking_full (10)
      - the condition that forces the replay: a 64th memory read of a slice while a request of that slice waits for a line with no read, a ninth request joining one fill, a request within 3 cycles of its line's memory R, a write while a fill started by a no-allocate read is outstanding, 32 memory AWs of a slice waiting for W or 32 no-allocate write-arounds of a slice held at once, 64 memory writes of a slice outstanding, a read while the port has reads in two slices and RREADY is throttled, a request within 8 cycles of a partial write to its line, a request to another line of the set within 8 cycles of a partial write, and a request while a memory write of its line is outstanding
-     - 9 of 10 hit, no hit in write_back_buffer_full
+     - 10 of 10 hit, fewest 1 (write_back_buffer_full)
    * - ``top.hazard.review_case``
      - 10_clean_with_memory_writes_outstanding, 11_tag_error_pending_way, 14_misses_at_quota, 15_one_port_two_slices, 1_same_line_misses, 3_partial_write_then_evicting_miss, 4_exclusive_writes_two_ports, 5_read_of_line_during_write_back, 6_regulated_misses_beside_hits, 7_read_in_write_around_window, 8_fill_error_many_requesters, 9_partial_write_miss_fill_error (12)
      - 1: a request within 5 cycles of its line's memory AR; 3: a miss in the set of a partial write within 8 cycles; 4: exclusive writes of two ports to one line within 5 cycles; 5 and 7: a read while a memory write of its line (full line, or a write-around of part of it) is outstanding; 6: a regulator window that reached its bound while the other partition was served; 8: a failing fill with 8 or more requesters; 9: a partial write answered with its failing fill's error; 10: a maintenance command started while memory writes are outstanding; 11: the directed pending-way tag error; 14: an occupancy sample at the quota; 15: a read while the port has reads in two slices and one of them misses
-     - 9 of 12 hit, no hit in 11_tag_error_pending_way, 14_misses_at_quota, 6_regulated_misses_beside_hits
+     - 12 of 12 hit, fewest 1 (11_tag_error_pending_way)
    * - ``top.atomic.op``
      - ADD, AND, CAS, OR, SMAX, SMIN, SWAP, UMAX, UMIN, XOR (10)
      - B of an atomic
-     - 10 of 10 hit, fewest 43 (AND)
+     - 10 of 10 hit, fewest 49 (AND)
    * - ``top.atomic.operand_bits``
      - 32, 64 (2)
      - B of an atomic
-     - 2 of 2 hit, fewest 376 (64)
+     - 2 of 2 hit, fewest 410 (32)
    * - ``top.atomic.outcome``
      - cas_kept, cas_swapped, error_response, malformed, okay (5)
      - B of an atomic, CAS compared with BUSER
@@ -1405,15 +1405,15 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.atomic.op_by_size``
      - operation (10) x operand bits (2), 20 bins
      - the cross of operation and operand size
-     - 20 of 20 hit, fewest 18 (('AND', 32))
+     - 20 of 20 hit, fewest 21 (('AND', 32))
    * - ``top.atomic.malformed``
      - alignment, burst, length, lock, opcode, size (6)
      - B of a malformed atomic, by its first flaw
-     - 6 of 6 hit, fewest 12 (alignment)
+     - 6 of 6 hit, fewest 13 (alignment)
    * - ``top.exclusive.outcome``
      - read_across_lines, read_error, read_exokay, write_across_lines, write_exokay, write_failed (6)
      - R and B of locked requests
-     - 6 of 6 hit, fewest 1 (read_error)
+     - 6 of 6 hit, fewest 5 (read_error)
    * - ``top.stash.outcome``
      - full_line_no_read, ignored_on_core_port, no_allocate, partial_fetch_merge, partial_hit, written_around (6)
      - B and memory traffic of stash-hinted writes
@@ -1429,23 +1429,23 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.ecc.log_scrub``
      - False, True (2)
      - every valid ERR_LOG_INFO read, SCRUB field
-     - 2 of 2 hit, fewest 4 (True)
+     - 2 of 2 hit, fewest 5 (True)
    * - ``top.maint.op``
      - clean, clean_invalidate, invalidate (3)
      - MAINT_CMD writes
-     - 3 of 3 hit, fewest 15 (invalidate)
+     - 3 of 3 hit, fewest 18 (invalidate)
    * - ``top.maint.scope``
      - all, partition, range (3)
      - MAINT_CMD writes
-     - 3 of 3 hit, fewest 9 (partition)
+     - 3 of 3 hit, fewest 13 (partition)
    * - ``top.maint.under_traffic``
      - False, True (2)
      - MAINT_CMD writes, with requests outstanding or not
-     - 2 of 2 hit, fewest 12 (True)
+     - 2 of 2 hit, fewest 27 (True)
    * - ``top.maint.command``
      - operation (3) x scope (3), 9 bins
      - the cross of operation and scope
-     - 9 of 9 hit, fewest 3 (('clean', 'partition'))
+     - 9 of 9 hit, fewest 3 (('invalidate', 'all'))
    * - ``top.power.change``
      - down, down_and_up, unchanged, up (4)
      - WAY_POWER writes against the previous mask
@@ -1453,7 +1453,7 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.regulator``
      - enabled, throttled (2)
      - PART_REGULATOR writes (enabled); a window whose misses reached BURST + RATE x T / 256 with misses still waiting (throttled)
-     - 1 of 2 hit, no hit in throttled
+     - 2 of 2 hit, fewest 1 (throttled)
 
 Cases 2, 12, 13 and 16 of the design review are about the MSHR append, throughput budgets and layout, which the unit tests, the performance tests and ``make pnr`` cover, so they have no cover point here.
 
@@ -1504,35 +1504,35 @@ The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation`
    * - ``test_read_hits``
      - random read hits to one slice, one offered per cycle, lines returned per cycle over 20,000 cycles
      - at least 0.95
-     - FIGURE (``make test``)
+     - 1.000 lines per cycle (``make test``)
    * - ``test_hit_mix_strobed``
      - the same with two reads to one write, half of the writes strobed, from one writing port
      - at least 0.85
-     - FIGURE (``make test``)
+     - 0.905 lines per cycle (``make test``)
    * - ``test_full_line_write_stream``
      - one port writing whole lines to one slice
      - at least 0.5
-     - FIGURE (``make test``)
+     - 0.500 lines per cycle (``make test``)
    * - ``test_miss_stream_clean``
      - read misses to one slice, every victim clean, memory 80 cycles, lines per cycle
      - at least 0.70
-     - FIGURE (``make test``)
+     - 0.718 lines per cycle (``make test``)
    * - ``test_miss_stream_clean_with_hits``
      - the same with a hit to the same slice and port every fourth miss
      - at least 0.70
-     - FIGURE (``make test``)
+     - 0.708 lines per cycle (``make test``)
    * - ``test_miss_stream_dirty``
      - read misses to one slice, every victim dirty, memory 80 cycles
      - at least 0.50
-     - FIGURE (``make test``)
+     - 0.703 lines per cycle (``make test``)
    * - ``test_hit_latency``
      - unloaded read hit, AR handshake to first R beat, worst port and slice
      - at most 14 cycles
-     - FIGURE (``make test``)
+     - 13 cycles (``make test``)
    * - ``test_partition_isolation``
      - hit-rate drop of an 8-way partition at 75% of its ways while another partition streams misses
      - at most 2 points
-     - FIGURE (``make test``)
+     - 0.0 points (``make test``), hit rates 1.000 alone and 1.000 beside the stream
 
 The miss streams first fill the slice with resident lines (clean or dirty) and then read new lines with the retain hint, which inserts them at RRPV 0, so every victim of the stream is a resident line.
 
@@ -1541,7 +1541,7 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in TIME and gave 389 not in the run. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. COVERAGE. FORMAL. MUTANTS. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed.
+The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passed and 1 expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*.    The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed.
 
 These checks have not run on the RTL of this release:
 
