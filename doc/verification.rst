@@ -650,7 +650,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-Only the hardest units have a testbench of their own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says.
 
 .. list-table::
    :header-rows: 1
@@ -689,7 +689,7 @@ Only the hardest units have a testbench of their own. Each builds the unit from 
      - assertion reaches the output without a clock edge, release takes exactly STAGES edges
      - passed (2)
    * - ``test_clk_gate``
-     - 
+     - one build
      - clock pulses follow the enable sampled in the low phase, test enable, no glitch on an enable change in the high phase
      - passed
    * - ``test_csr[reset_values_and_access-layout]``, ``[reset_values_and_access-full]``
@@ -1162,7 +1162,6 @@ Netlist test
 
 ``syn/gls_top.py`` holds ``test_smoke_every_port_every_slice_netlist``, which runs the cocotb test ``smoke_every_port_every_slice`` on the synthesized layout-size ``kn_top`` netlist in Verilator, with the checkers left out because the netlist has none of their signals. ``make gls-top`` synthesizes the netlist, builds the model and runs it. It has not run to completion on a ``kn_top`` netlist (*Synthesis and layout*, section "Gate-level check"). The per-block netlist checks from X in Icarus (``make gls``) are runs of the flow, not pytest tests, and are described there too.
 
-
 Invariants
 ==========
 
@@ -1193,7 +1192,7 @@ Invariants
    * - an invalidate leaves its scope empty
      - the all-feature test reads MON_OCCUPANCY of the partition (partition scope) or of every partition (all) after it
    * - no port accepts anything before initialization ends, and initialization ends in time
-     - ``test_first_cycle_after_reset``
+     - ``test_first_cycle_after_reset`` for the end of initialization, ``kn_ingress_chk`` (``a_no_port_pick_before_init``, ``a_no_credit_before_init``) in every test for the rest
    * - progress
      - watchdog in every test
 
@@ -1541,7 +1540,7 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passed and 1 expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*.    The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed.
+The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed.
 
 These checks have not run on the RTL of this release:
 
