@@ -276,7 +276,7 @@ A third review walked the later changes to *Knighton-LLC microarchitecture* and 
      - protocol violation
      - The pair of each deferred set is kept in flops with a pending flag per MSHR, and T3 replays an exclusive read or write of a pair that has a deferred set pending in the slice (in the table, T4 or T5) until a retirement.
      - fixed
-     - ``test_tagpipe[exclusive_deferred_set_then_hit]``, which failed on the earlier RTL; ``kn_tagpipe_chk`` (monitor sets of a pair follow the commit order of their requests); ``test_exclusive_miss_then_hit_same_id``, which failed on the earlier RTL
+     - ``test_tagpipe[exclusive_deferred_set_then_hit]``, which failed on the earlier RTL; ``kn_tagpipe_chk.a_monitor_sets_in_order``; ``test_exclusive_miss_then_hit_same_id``, which failed on the earlier RTL
    * - 6
      - After reset the hit and miss count RAM of a slice and its status copy hold whatever their cells came up with, because initialization writes only the tag entries and the partition table copy. A read of MON_HITS or MON_MISSES for a partition with no traffic since reset returns that value instead of 0, and every later count is added to it.
      - wrong register value
@@ -288,7 +288,7 @@ A third review walked the later changes to *Knighton-LLC microarchitecture* and 
      - protocol violation
      - The RTL already does this. ``kn_atomic`` copies the update made in the T4 slot into its T5 record whether it is the operation's own or the deferred one, and the T3 check of cycle r + 2 corrects against that record.
      - not a fault; the RTL already behaved so
-     - ``test_tagpipe[exclusive_write_across_deferred_update]`` (first lookups at r + 1 and r + 2 among other offsets, r - 2 to r not reached); ``kn_tagpipe_chk`` (an exclusive write is performed exactly when its pair holds a monitor on its line); ``test_exclusive_write_across_retirement``, which did not show the fault on the earlier RTL
+     - ``test_tagpipe[exclusive_write_across_deferred_update]`` (first lookups at r + 1 and r + 2 among other offsets, r - 2 to r not reached); ``kn_tagpipe_chk.a_excl_write_performed_with_monitor`` and ``a_excl_write_failed_without_monitor``; ``test_exclusive_write_across_retirement``, which did not show the fault on the earlier RTL
 
 Review of the fault fixes and the data path timing change
 =========================================================
@@ -526,7 +526,7 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
      - protocol violation
      - No fault. The pair vector of the younger read is corrected in T3 and T4 by the entry that the older read took, so it takes the same entry. ``kn_tagpipe_chk`` asserts one monitor per pair.
      - not a fault
-     - ``test_tagpipe_overlap[exclusive_pair_two_lines]``, with ``kn_tagpipe_chk`` asserting one monitor per pair
+     - ``test_tagpipe_overlap[exclusive_pair_two_lines]``, with ``kn_tagpipe_chk.a_monitor_one_per_pair`` bound
    * - 10
      - All 64 monitors are valid and a new pair's exclusive read takes the oldest entry while the exclusive write of the pair that owned it follows at distance 1, 2 or 3.
      - protocol violation
