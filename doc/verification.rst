@@ -1540,7 +1540,7 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed.
+The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. ``make coverage`` on the same run reported 96.3% of the lines (3,726 of 3,870) and 96.8% of the branches (1,534 of 1,584) of rtl/, against the target of 90%, and a hit in every one of the 318 bins of the 41 cover points, merged from the databases of the 83 top-level tests, so the target passed (see Code coverage and Cover points). Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). ``make mutants-ci`` killed 27 of the 30 mutant rows with their tests, proved row 23 equivalent with its SymbiYosys miter and left rows 8 and 9, both in ``kn_ingress``, to their written waivers. The whole ``make ci`` took 4,197 s. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed.
 
 These checks have not run on the RTL of this release:
 
