@@ -1279,7 +1279,7 @@ The cover points are cocotb-coverage points sampled in every top-level test. Eac
 
 The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
-The result column gives the bins hit in the CI run named under Status, from the databases of its top-level tests merged as ``make coverage`` merges them (``build/coverage/cover_points.yml``), and the fewest hits of any bin of the point. The full-size tests do not run in CI, so they add no hits, and a failing test writes no database.
+The result column gives the bins hit in the CI run named under Status, from the databases of its top-level tests merged as ``make coverage`` merges them (``build/coverage/cover_points.yml``), and the fewest hits of any bin of the point. The full-size tests do not run in CI, so they add no hits, and a failing test writes no database. Four bins were hit once: ``write_back_buffer_full`` of ``top.replay.condition`` (by ``test_write_back_buffer_full``), ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case`` (by ``test_regulator_throttles_beside_hits``), and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples once its responses are OKAY, without a check that the flip was applied.
 
 .. list-table::
    :header-rows: 1
