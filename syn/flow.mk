@@ -218,8 +218,13 @@ GLS_MACROS = $(call syn_list_files,rtl/common_asap7_sim.f)
 GLS_PACKAGES = rtl/common/kn_pkg.sv rtl/slice/kn_data_pkg.sv
 GLS_DIR = $(SYN_BUILD)/gls
 # A block under other parameters than its module's defaults takes the
-# module's wrapper unless it has one of its own
+# module's wrapper unless it has one of its own. The block's parameters reach
+# that wrapper as the macros in <block>_GLS_DEFINES, because Icarus does not
+# read kn_dist_pkg and so cannot evaluate a value such as the WIDTH of
+# kn_dist_rsp_ack. KN_GLS_ACK_LANE gives the kn_dist_rsp wrapper the width of
+# the acknowledgement entry.
 gls_wrapper = $(firstword $(wildcard syn/gls/$(1).sv) syn/gls/$(call block_module,$(1)).sv)
+kn_dist_rsp_ack_GLS_DEFINES := KN_GLS_ACK_LANE
 
 .PHONY: gls-run gls-top
 
@@ -228,6 +233,7 @@ gls-run:
 	$(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$(GLS_RUN_UNIT) SYN_RUN_SIZE=layout
 	mkdir -p $(GLS_DIR)
 	iverilog -g2012 -o $(GLS_DIR)/$(GLS_RUN_UNIT).vvp -s kn_gls_tb \
+	  $(addprefix -D,$($(GLS_RUN_UNIT)_GLS_DEFINES)) \
 	  $(GLS_PACKAGES) syn/gls/kn_gls_tb.sv $(call gls_wrapper,$(GLS_RUN_UNIT)) \
 	  $(call syn_results,$(GLS_RUN_UNIT),layout)/1_2_yosys.v $(GLS_CELLS) $(GLS_MACROS)
 	vvp -n $(GLS_DIR)/$(GLS_RUN_UNIT).vvp | tee $(GLS_DIR)/$(GLS_RUN_UNIT).log

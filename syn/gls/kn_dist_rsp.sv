@@ -1,4 +1,5 @@
-// kn_dist_rsp under the gate-level reset check: idle, then one flit from each
+// kn_dist_rsp under the gate-level reset check, read-line lane or, with
+// KN_GLS_ACK_LANE defined, acknowledgement lane: idle, then one flit from each
 // slice to the other slice's port
 `timescale 1ns / 1ps
 
@@ -14,9 +15,15 @@ module kn_gls_unit (
 
   localparam int unsigned NumPorts = 2;
   localparam int unsigned NumSlices = 2;
-  // Read-line entry (slot, response, line), written out because Icarus cannot
-  // read the functions of the distribution package
+  // Entry of the lane, written out because Icarus cannot read the functions of
+  // the distribution package
+`ifdef KN_GLS_ACK_LANE
+  localparam string Block = "kn_dist_rsp_ack";
+  localparam int unsigned Width = KN_WTRK_W + $bits(kn_resp_e) + KN_BUSER_W;
+`else
+  localparam string Block = "kn_dist_rsp";
   localparam int unsigned Width = KN_ROB_W + $bits(kn_resp_e) + KN_DATA_W;
+`endif
   localparam int unsigned IdleCycles = 100;
   localparam int unsigned WaitCycles = 20;
 
@@ -81,6 +88,12 @@ module kn_gls_unit (
   initial begin
     for (int port = 0; port < NumPorts; port++) delivered[port] = 0;
     for (int slice = 0; slice < NumSlices; slice++) credits[slice] = 0;
+    // The netlist must be the one built for this lane
+    if ($bits(u_dut.rsp_port_data_o) != NumPorts * Width) begin
+      $display("GLS ERROR: netlist entries of %0d bits, expected %0d", $bits(u_dut.rsp_port_data_o)
+               / NumPorts, Width);
+      errors_o++;
+    end
     @(posedge rst_ni);
     repeat (IdleCycles) @(posedge clk_i);
     if (port_valid !== '0 || credit !== '0) begin
@@ -110,7 +123,7 @@ module kn_gls_unit (
         errors_o++;
       end
     end
-    $display("kn_dist_rsp: %0d and %0d flits delivered", delivered[0], delivered[1]);
+    $display("%s: %0d and %0d flits delivered", Block, delivered[0], delivered[1]);
     done_o = 1'b1;
   end
 

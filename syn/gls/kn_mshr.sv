@@ -1,5 +1,6 @@
 // kn_mshr under the gate-level reset check: every entry free after reset, then
-// one allocation, which must send one memory request and hit on its line
+// one allocation, which must send one memory request and hit on its line with
+// its way pending
 `timescale 1ns / 1ps
 
 module kn_gls_unit (
@@ -14,8 +15,12 @@ module kn_gls_unit (
 
   localparam int unsigned IdleCycles = 100;
   localparam int unsigned WaitCycles = 20;
+  // The layout build's 256 sets
+  localparam int unsigned SetW = 8;
   localparam logic [KN_LINE_W-1:0] Line = KN_LINE_W'(42'h3_0000_1234);
+  localparam logic [KN_WAY_W-1:0] Way = KN_WAY_W'(3);
 
+  logic [SetW-1:0] set_t1;
   logic [KN_LINE_W-1:0] line_t2;
   logic alloc;
   kn_mshr_alloc_t alloc_info;
@@ -26,6 +31,7 @@ module kn_gls_unit (
   logic sec_full;
   logic [KN_SEC_W:0] sec_count;
   logic [KN_WAYS-1:0] pending_ways;
+  logic repair;
   logic [KN_MSHR_W:0] free_count_t2;
   logic [KN_MSHR_W:0] free_count_t3;
   logic retire;
@@ -38,16 +44,18 @@ module kn_gls_unit (
   initial begin
     done_o = 1'b0;
     errors_o = 0;
+    set_t1 = '0;
     line_t2 = '0;
     alloc = 1'b0;
     alloc_info = '0;
     alloc_info.line = Line;
-    alloc_info.way = KN_WAY_W'(3);
+    alloc_info.way = Way;
   end
 
   kn_mshr u_dut (
       .clk_i                         (clk_i),
       .rst_ni                        (rst_ni),
+      .tagpipe_mshr_set_t1_i         (set_t1),
       .tagpipe_mshr_line_t2_i        (line_t2),
       .mshr_tagpipe_hit_t2_o         (hit),
       .mshr_tagpipe_idx_t2_o         (),
@@ -57,7 +65,9 @@ module kn_gls_unit (
       .mshr_tagpipe_sec_full_t2_o    (sec_full),
       .mshr_tagpipe_sec_count_t2_o   (sec_count),
       .mshr_tagpipe_pending_ways_t2_o(pending_ways),
-      .mshr_tagpipe_pending_info_t2_o(),
+      .tagpipe_mshr_repair_ways_t2_i ('0),
+      .mshr_tagpipe_repair_t2_o      (repair),
+      .mshr_tagpipe_repair_info_t2_o (),
       .mshr_tagpipe_free_count_t2_o  (free_count_t2),
       .mshr_tagpipe_free_count_t3_o  (free_count_t3),
       .tagpipe_mshr_alloc_t4_i       (alloc),
@@ -66,6 +76,7 @@ module kn_gls_unit (
       .tagpipe_mshr_append_idx_t4_i  ('0),
       .tagpipe_mshr_sec_t4_i         ('0),
       .mshr_tagpipe_alloc_idx_t4_o   (),
+      .tagpipe_mshr_repair_done_t4_i (1'b0),
       .tagpipe_mshr_inval_done_t4_i  (1'b0),
       .tagpipe_mshr_inval_idx_t4_i   ('0),
       .mshr_tagpipe_retire_o         (retire),
@@ -103,6 +114,7 @@ module kn_gls_unit (
     sec_full,
     sec_count,
     pending_ways,
+    repair,
     free_count_t2,
     free_count_t3,
     retire,
@@ -121,7 +133,7 @@ module kn_gls_unit (
     @(posedge rst_ni);
     repeat (IdleCycles) @(posedge clk_i);
     if (free_count_t2 !== (KN_MSHR_W + 1)'(KN_MSHRS) || free_count_t3 !== free_count_t2 ||
-        {hit, pending_ways, retire, sec_valid, inval_valid, req_valid} !== '0) begin
+        {hit, pending_ways, repair, retire, sec_valid, inval_valid, req_valid} !== '0) begin
       $display("GLS ERROR: after reset %0d and %0d free, hit %b, pending %h, retire %b",
                free_count_t2, free_count_t3, hit, pending_ways, retire);
       errors_o++;
@@ -131,11 +143,16 @@ module kn_gls_unit (
     @(negedge clk_i) alloc = 1'b1;
     @(negedge clk_i) alloc = 1'b0;
     repeat (WaitCycles) @(posedge clk_i);
+
+    // Lookup of the line, its set a cycle ahead
+    @(negedge clk_i) set_t1 = Line[SetW-1:0];
     @(negedge clk_i) line_t2 = Line;
+    set_t1 = '0;
     #0.1;
-    if (requests != 1 || hit !== 1'b1 || free_count_t2 !== (KN_MSHR_W + 1)'(KN_MSHRS - 1)) begin
-      $display("GLS ERROR: after one allocation %0d requests, hit %b, %0d free", requests, hit,
-               free_count_t2);
+    if (requests != 1 || hit !== 1'b1 || pending_ways !== (KN_WAYS'(1) << Way) || repair !== 1'b0 ||
+        free_count_t2 !== (KN_MSHR_W + 1)'(KN_MSHRS - 1)) begin
+      $display("GLS ERROR: after one allocation %0d requests, hit %b, pending %h, %0d free",
+               requests, hit, pending_ways, free_count_t2);
       errors_o++;
     end
     @(negedge clk_i) line_t2 = '0;
