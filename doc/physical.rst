@@ -375,10 +375,10 @@ A part laid out on its own gets the unit SDC at its ports, so a path that
 runs through it from input to output, which was internal to the unit, gets a
 705 ps budget at each end and 940 ps for its own logic. Such paths set the
 worst slack of most parts in the table "Layout blocks at the layout size".
-``kn_atomic`` misses by 211 ps on one of them, from the T4 update
-(``id_t4_i``) to the T3 exclusive result (``excl_ok_t3_o``), a path that
-``make synth UNIT=kn_tagpipe SIZE=layout`` times inside the unit, where it met
-the clock.
+``kn_atomic`` misses by 246.1 ps on one of them, from the MSHR retirement
+index (``retire_idx_i``) to the T2 monitor match (``match_t2_o``), which
+``kn_tagpipe`` registers, so inside that unit the path has one port budget,
+not two.
 
 The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 (``WC`` and ``BC``) are checked at sign-off. The macros have one library each,
@@ -475,9 +475,12 @@ end of the run. A wrapper per block, syn/gls/<block>.sv, ties the block's
 inputs to idle values, names its control outputs and runs a short sequence of
 its own after reset. A block that is a module under other parameters takes
 its module's wrapper unless it has one of its own, so ``kn_dist_port_io`` runs
-that of ``kn_dist_port``, and ``kn_dist_rsp_ack`` has its own for its entry
-width. The target fails unless every block prints ``GLS PASS``, and a block
-without a wrapper fails.
+that of ``kn_dist_port`` and ``kn_dist_rsp_ack`` that of ``kn_dist_rsp``. The
+block's own parameters reach the wrapper as Verilog macros
+(``<block>_GLS_DEFINES`` in syn/flow.mk), and ``KN_GLS_ACK_LANE`` gives the
+``kn_dist_rsp`` wrapper the width of the acknowledgement entry. The target
+fails unless every block prints ``GLS PASS``, and a block without a wrapper
+fails.
 
 .. list-table::
    :header-rows: 1
@@ -496,13 +499,13 @@ without a wrapper fails.
      - 100 idle cycles with nothing issued and no credit, then eight scrub operations offered once the tag initialization is reported done, each of which must be picked and issued
    * - ``kn_dist_rsp``
      - the credits to every slice and the valid of every port
-     - 100 idle cycles, then one flit from each slice to the other slice's port, each delivered once with the data it was sent with and one credit returned to its slice
+     - 100 idle cycles, then one flit from each slice to the other slice's port, each delivered once with the data it was sent with and one credit returned to its slice, and the netlist must have the entry width of its lane
    * - ``kn_data_bank``
      - the head valid, the queue count, the RMW lock ways and the fill conflicts
      - 100 idle cycles with an empty queue, then an RMW, a read and a full-line write pushed to three rows. The RMW must lock its own way of its set and nothing in another set, each fill slot must conflict exactly with a queued access to its row, and the three must pop in order with the low line bits given back from the set. Four rows in four ways (two of them at one row address) are then written through the command register and read back.
    * - ``kn_dist_rsp_ack``
      - as ``kn_dist_rsp``
-     - as ``kn_dist_rsp``, with acknowledgement entries, and the netlist must have the acknowledgement width
+     - as ``kn_dist_rsp``, with acknowledgement entries
    * - ``kn_dist_port``, ``kn_dist_port_io``
      - AWREADY, WREADY, BVALID, ARREADY, RVALID, RLAST and the request valids to every slice
      - 50 cycles without the slices' initialization, in which no ready may rise, then one single-beat read, which must leave as one request flit to one slice, and the slice's answer into the flit's reorder buffer slot, which must leave as one R beat with its ID, data and RLAST
@@ -516,8 +519,8 @@ without a wrapper fails.
      - the T3 full flag and the error valid
      - 100 idle cycles, then one T4 event with a correctable error in two ways, which must give two log events of that kind and line
    * - ``kn_replay_q``
-     - the output valid, the T2 line match, the free count and the reservations
-     - 100 idle cycles, after which all eight entries must be free and nothing reserved, then 50 lookups of random lines, none of which may match
+     - the output valid, the T2 line match, the free count, the reservations and the backstop count
+     - 100 idle cycles, after which all eight entries must be free and nothing reserved, then 50 lookups of random lines, none of which may match, and no backstop wake
    * - ``kn_atomic``
      - the T2 matches, the T3 exclusive result and busy flags, and the monitor valids
      - 100 idle cycles with no monitor, then an exclusive read in T4, which must set one monitor that the next T2 lookup of its pair matches, then a write to its line, which must clear it
@@ -531,8 +534,8 @@ without a wrapper fails.
      - the AR and AW hold and the status valid
      - 100 idle cycles, then reads and writes counted back to back for two partitions, whose byte counts and that of an untouched partition must read back exactly
    * - ``kn_mshr``
-     - the T2 hit, the list flags and count, the pending ways, both free counts, the retirement, the secondary valid, the fill-error invalidation and the memory request valid
-     - 100 idle cycles, after which all 64 entries must be free, then one allocation in T4, which must send one memory request and hit on its line with one entry fewer free
+     - the T2 hit, the list flags and count, the pending ways, the repair flag, both free counts, the retirement, the secondary valid, the fill-error invalidation and the memory request valid
+     - 100 idle cycles, after which all 64 entries must be free, then one allocation in T4, which must send one memory request, after which a lookup of its line (with its set a cycle ahead) must hit and show its way pending, no repair and one entry fewer free
    * - ``kn_data_issue``
      - the bank pushes, pops and reads, the correction take, the issue valids, the fill pick and write, and the slot row checks
      - 200 cycles with empty queues, no fill and nothing in T5, in which nothing may be pushed, issued or picked
@@ -549,13 +552,15 @@ without a wrapper fails.
      - the fill ready, start, pop and done, the response takes, the waits, the WDB read, both output valids, the fill slot states and the starvation flag (the error flag of a done is checked with its done pulse only, because it is a field of the fill slot)
      - 100 idle cycles, then one fill with a single read secondary, which must be started once, popped once and answered once with the fill line
 
-Every block passes, each on the netlist of its synthesis in the table
-"Layout blocks at the layout size", which is of the RTL before the tag-pipeline
-T2/T3 split, the one-record MSHR repair, the replay backstop and the ingress
-pick change. Those blocks have not been checked again on the new RTL. ``make gls`` over all 22 blocks passed in
-15 minutes with the netlists in place, most of it the timing report that each
-block's synthesis step writes again, and no process went above 0.8 GB. The
-flow synthesizes a block only when its netlist is missing or older than its
+Every block passes on the current RTL of main, which has the tag-pipeline
+T2/T3 split, the one-record MSHR repair with its repair hold, the replay
+backstop, the ingress pick change and the quota compare for both outcomes of
+T3. Each ran on the netlist of its synthesis in the table "Layout blocks at
+the layout size". ``make gls`` over all 22 blocks passed in 13 minutes with
+the netlists in place, most of it the timing report that each block's
+synthesis step writes again, and no process went above 0.62 GB (peak resident
+size from ``/usr/bin/time -v``). The flow
+synthesizes a block only when its netlist is missing or older than its
 sources, so most of a first run is synthesis.
 
 .. list-table:: Gate-level reset check of every block
@@ -567,7 +572,7 @@ sources, so most of a first run is synthesis.
      - result
      - measured by
    * - ``kn_csr``
-     - 7,866 (2)
+     - 8,034 (2)
      - 276
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_csr``
@@ -577,17 +582,17 @@ sources, so most of a first run is synthesis.
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_maint``
    * - ``kn_ingress``
-     - 31,501 (10)
+     - 31,243 (10)
      - 121
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_ingress``
    * - ``kn_mshr``
-     - 67,218 (14)
-     - 123
+     - 40,129 (14)
+     - 124
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_mshr``
    * - ``kn_tp_array``
-     - 22,453 (34)
+     - 22,595 (34)
      - 292
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_tp_array``
@@ -602,17 +607,17 @@ sources, so most of a first run is synthesis.
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_tp_errors``
    * - ``kn_replay_q``
-     - 10,252 (0)
+     - 10,488 (0)
      - 151
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_replay_q``
    * - ``kn_atomic``
-     - 31,218 (0)
+     - 29,973 (0)
      - 111
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_atomic``
    * - ``kn_repl``
-     - 25,140 (5)
+     - 25,109 (5)
      - 110
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_repl``
@@ -637,7 +642,7 @@ sources, so most of a first run is synthesis.
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_data_issue``
    * - ``kn_data_port``
-     - 17,076 (0)
+     - 16,779 (0)
      - 112
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_data_port``
@@ -677,10 +682,11 @@ sources, so most of a first run is synthesis.
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_dist_rsp_ack``
 
-The syntheses behind these netlists ran one block at a time on a machine
-loaded about six times over. Each took from 35 seconds (``kn_tp_commit``) to
-15 minutes (``kn_ingress``) including its timing report, and no process went
-above 0.8 GB (``kn_mshr``).
+The syntheses behind these netlists ran as three ``make synth UNIT=...
+SIZE=layout`` runs over lists of blocks, side by side, on a machine with a
+load of 22 to 35 on its 8 cores. Yosys took from 19 seconds (``kn_tp_errors``)
+to 20 minutes (``kn_dist_port``) per block, each of the three runs took at
+most 52 minutes, and no process went above 0.62 GB.
 
 ``make gls-top`` runs the top-level smoke test ``smoke_every_port_every_slice``
 (dv/top/cocotb_smoke.py) on the layout-size ``kn_top`` netlist in Verilator,
@@ -958,7 +964,7 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_csr``
      - ``kn_csr``
      - ``kn_csr_apb``, ``kn_csr_regs``, ``kn_csr_err_log``, ``kn_csr_part``
-     - 7,866 (2)
+     - 8,034 (2)
      - 692.4
      - 328 / 777
      - 11.3 / 4.6
@@ -978,8 +984,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_ingress``
      - ``kn_ingress``
      - ``kn_ingress_port``, ``kn_wdb``, ``kn_regulator``
-     - 31,501 (10)
-     - 71.0
+     - 31,243 (10)
+     - 389.3
      - 12.9 / 479
      - 26.1 / 16.3
      - 0, 0
@@ -988,8 +994,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_mshr``
      - ``kn_mshr``
      - the unit
-     - 67,218 (14)
-     - 177.2
+     - 40,129 (14)
+     - -34.4
      - refused, over the cell limit
      - refused, over the cell limit
      - refused, over the cell limit
@@ -998,8 +1004,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_tp_array``
      - ``kn_tagpipe``
      - ``kn_tag_ram``, T1 and T2
-     - 22,453 (34)
-     - 341.5
+     - 22,595 (34)
+     - 341.4
      - not run
      - not run
      - not run
@@ -1028,8 +1034,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_replay_q``
      - ``kn_tagpipe``
      - replay queue
-     - 10,252 (0)
-     - 451.8
+     - 10,488 (0)
+     - 491.9
      - not run
      - not run
      - not run
@@ -1038,8 +1044,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_atomic``
      - ``kn_tagpipe``
      - exclusive monitors
-     - 31,218 (0)
-     - -211.0
+     - 29,973 (0)
+     - -246.1
      - not run
      - not run
      - not run
@@ -1048,8 +1054,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_repl``
      - ``kn_tagpipe``
      - partition table, counters and victim choice
-     - 25,140 (5)
-     - 21.5
+     - 25,109 (5)
+     - 54.1
      - not run
      - not run
      - not run
@@ -1098,8 +1104,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_data_port``
      - ``kn_data``
      - bank commands, ``kn_data_row_enc``
-     - 17,076 (0)
-     - 496.7
+     - 16,779 (0)
+     - 471.8
      - not run
      - not run
      - not run
@@ -1164,7 +1170,7 @@ macros, so both are flops, twice the bits of the old table.
      - 6.1 / 1.4
      - 0, 0
      - 4 h 18 min, 10.3 GB
-     - ``make pnr UNIT=kn_dist_rsp``
+     - ``make synth UNIT=kn_dist_rsp SIZE=layout``, ``make pnr UNIT=kn_dist_rsp``
    * - ``kn_dist_rsp_ack``
      - ``kn_dist``
      - acknowledgement lane
@@ -1176,7 +1182,10 @@ macros, so both are flops, twice the bits of the old table.
      - not run
      - ``make synth UNIT=kn_dist_rsp_ack SIZE=layout``
 
-The layout columns are filled where a layout is signed off. ``kn_dist_rsp``
+The synthesis columns are of the current RTL of main, measured by ``make
+synth UNIT=<block> SIZE=layout`` on the netlists that the table "Gate-level
+reset check of every block" checks. The layout columns are filled where a
+layout is signed off. ``kn_dist_rsp``
 was signed off on the registered-write RTL, which the later changes did
 not touch: 21,649 instances without fill cells (2,142 flops, 18 macros, 1,350
 tap cells) at 44% utilization, after clock tree synthesis added 2,879 hold
