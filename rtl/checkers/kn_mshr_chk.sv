@@ -18,8 +18,9 @@ module kn_mshr_chk
     parameter int unsigned FILL_SLOTS = 4,
     parameter int unsigned BANK_WAIT_MAX = 24,
     // Invalidation offer to ingress acceptance, and acceptance to its commit
-    // in T4. kn_slice_chk checks both at the slice.
-    parameter int unsigned INVAL_ACCEPT_MAX = 16,
+    // in T4. kn_slice_chk checks both at the slice, and kn_ingress overtakes
+    // the replays with an invalidation that has waited two cycles.
+    parameter int unsigned INVAL_ACCEPT_MAX = 2,
     parameter int unsigned INVAL_COMMIT_MAX = 4,
     // The tail is held while two ops may still append, closed lists are
     // written in walk order, waiting invalidations are offered in turn and
