@@ -256,7 +256,47 @@ module kn_replay_q_chk
     end
   end
 
+  // The part of the backstop bound that the queue gives by itself, as the
+  // formal harness proves it: from its push, an entry spends at most
+  // BACKSTOP cycles queued in which it is neither offered, held back by an
+  // older entry of its line, nor passed over for an older entry that is
+  // offered. The pick allowance on top of it rests on the older entries and
+  // on ingress, which the queue does not bound.
+  logic [Depth-1:0] skipped;
+  int skipped_q[Depth];
+
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      skipped[slot] = !older_same_line(slot) && !(out_valid_o && select[slot]);
+      if (out_valid_o && (seq_q[selected] < seq_q[slot])) skipped[slot] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < Depth; slot++) skipped_q[slot] <= 0;
+    end else begin
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (pushed[slot] || !queued[slot]) begin
+          skipped_q[slot] <= 0;
+        end else if (skipped[slot]) begin
+          skipped_q[slot] <= skipped_q[slot] + 1;
+        end
+      end
+    end
+  end
+
   for (genvar slot = 0; slot < Depth; slot++) begin : g_backstop
+    a_backstop_wake :
+    assert property (skipped_q[slot] <= BACKSTOP)
+    else
+      $error(
+          "replay slot %0d skipped for %0d cycles, over the backstop of %0d",
+          slot,
+          skipped_q[slot],
+          BACKSTOP
+      );
+
     a_backstop_bounded :
     assert property (queued_wait_q[slot] <= BACKSTOP + WAKE_BOUND)
     else
