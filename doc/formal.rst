@@ -211,7 +211,7 @@ What is not proved
 
 ``kn_replay_q_chk`` also asserts (``a_backstop_bounded``) that an operation spends at most 1,024 + 32 cycles queued, not counting the cycles in which an older operation of its line holds it back. The 32 cycles would have to cover the cycles in which the operation is passed over for older ones and those in which ingress leaves the offer untaken. The queue bounds neither, and the allowance does not hold for the queue alone. An older operation keeps its age through every replay, and when it is pushed back and woken in its push cycle (by an event in its push window, by its level, or by a cause that wakes at once) it is ready again five cycles after its pick. Five such operations take every pick, so a younger operation that has been woken is never offered.
 
-A bounded run of the harness with a repeated-state check added (kept out of ``make formal``) found this pattern in 13 cycles, with ingress taking every offer. That run kept lines to four values, held fills and merge ends off and gave the waiting operation an event cause, so that the other assertions of the checker also hold on the pattern. Slots 0 to 4 hold an ECC correction, a clean, a read, a write and a clean by way, and each is pushed back with an order replay, a full response FIFO or an MSHR already in its merge as its cause and woken at once. Slot 5 holds a write that waits with the monitor cause and has been woken by an MSHR retirement, and no older operation of its line is in the queue. The queue state at cycle 13 equals the one at cycle 8, while slot 5 stays woken and unpopped, so the five cycles can repeat forever. Repeated in a simulation at a backstop of 1,024 with ``kn_replay_q_chk`` bound, the pattern fails ``a_backstop_bounded`` for slot 5 after 1,057 queued cycles and fails no other assertion. The harness lets any operation carry any cause, and we have not checked whether the slice can keep five operations replaying like this for a thousand cycles. That needs causes that come back at every T3 and wake events that keep falling into the push windows. A bound independent of the other operations would need an age limit in the pick, for example a woken entry that has waited a fixed number of cycles going ahead of older ones, as an overdue fill-error invalidation does in ingress.
+A bounded run of the harness with a repeated-state check added (kept out of ``make formal``) found this pattern in 13 cycles, with ingress taking every offer. That run kept lines to four values, held fills and merge ends off and gave the waiting operation an event cause, so that the other assertions of the checker also hold on the pattern. Slots 0 to 4 hold an ECC correction, a clean, a read, a write and a clean by way, and each is pushed back with an order replay, a full response FIFO or an MSHR already in its merge as its cause and woken at once. Slot 5 holds a write that waits with the monitor cause and has been woken by an MSHR retirement, and no older operation of its line is in the queue. The queue state at cycle 13 equals the one at cycle 8, while slot 5 stays woken and unpopped, so the five cycles can repeat forever. Repeated in a simulation at a backstop of 1,024 with ``kn_replay_q_chk`` bound, the pattern fails ``a_backstop_bounded`` for slot 5 after 1,057 queued cycles and fails no other assertion. The harness lets any operation carry any cause, and we have not checked whether the slice can keep five operations replaying like this for a thousand cycles. That needs causes that come back at every T3 and wake events that keep falling into the push windows. By the same reasoning the 32-cycle bound of ``a_level_wake_bounded`` can fail for an operation that waits on a level while older operations cycle like this. We have not run that case. A bound independent of the other operations would need an age limit in the pick, for example a woken entry that has waited a fixed number of cycles going ahead of older ones, as an overdue fill-error invalidation does in ingress.
 
 Checker twins
 =============
