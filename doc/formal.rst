@@ -165,7 +165,7 @@ What the harness leaves out
 * The failure of a merge is free and not tied to the response of its fill. Write responses are always OKAY.
 * Replays, the replay queue and ingress order. A replayed op is simply a later lookup.
 
-The retirement bound depends on the invalidation bound. ``kn_mshr`` offers the lowest-numbered entry waiting in ``StInval`` first. When ingress needs three or more cycles per invalidation, three lower entries whose fills keep failing can be served in turn while a higher entry waits, and its retirement is not bounded. A bounded run with ``INVAL_ACCEPT_MAX`` = 3 shows it in 32 cycles from reset: entry 3 waits in ``StInval`` from cycle 12 on while entries 1, 0, 2, 1 and 0 are served, and the MSHR states at cycles 12 and 27 are the same, so the pattern can repeat. The proof is therefore run with ``INVAL_ACCEPT_MAX`` = 2. A round-robin pick of the waiting entries would remove this limit.
+The retirement bound depends on the invalidation bound. ``kn_mshr`` offers the entries waiting in ``StInval`` in turn (``kn_rr_arb``), so an entry waits for at most the other 63 invalidations, each of which ingress accepts within ``INVAL_ACCEPT_MAX`` cycles. The proof is run with ``INVAL_ACCEPT_MAX`` = 2, and no other value has been run.
 
 The slice gives exactly this bound. ``kn_ingress`` lets an invalidation that has waited two cycles go ahead of ready replays and of an empty slot that ``kn_data`` asked for (*Knighton-LLC microarchitecture*, section "Ingress"), and ``kn_slice_chk`` asserts in every slice simulation that an offered invalidation waits at most ``INVAL_ACCEPT_MAX`` = 2 cycles and commits in T4 exactly ``INVAL_COMMIT_MAX`` = 4 cycles after its pick. The two environment assumptions about ingress and the tag pipeline are thereby checked properties of the slice. The assumptions about the fill merge (``POP_WAIT_MAX``, ``BANK_WAIT_MAX``) are not checked at these values in the slice.
 
