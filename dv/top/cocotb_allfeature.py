@@ -29,6 +29,8 @@ ILLEGAL_SHAPES = [(length, size, Burst(burst) if burst <= Burst.WRAP else burst)
 SHAPES = legal_shapes()
 ECC_STEPS = ["data_single", "data_double", "tag_single", "tag_double_other", "data_double_evicted",
              "data_single_scrub", "tag_double_pending"]
+# A step whose flip no write took is run again, at most this many times in a row
+ECC_RETRIES = 3
 
 
 class Pool:
@@ -97,6 +99,9 @@ class AllFeatures:
         self.power_busy = False
         self.regulated = None
         self.ecc_index = 0
+        self.ecc_checked = dict.fromkeys(coverage.ECC_EVENTS, 0)
+        self.ecc_missed = []
+        self.ecc_retries = 0
         self.invalidate_index = 0
         self.storm_index = 0
         self.maint_index = 0
@@ -654,25 +659,25 @@ class AllFeatures:
                          f"granule {granule}")
         if step == "data_single":
             if await self._flip_into(slice_index, addr, granule=granule) is None:
-                return
+                return self._flip_missed(step, slice_index)
             model.inject_ecc(addr, granule, bits=1)
             read = await port.read(addr, user=attributes)
             assert read.resp == [Resp.OKAY]
-            coverage.sample_ecc("data_single_read")
+            self._ecc_checked("data_single_read")
             await tb.cycles(200)
         elif step in ("data_double", "data_double_evicted"):
             if await self._flip_into(slice_index, addr, granule=granule, double=True) is None:
-                return
+                return self._flip_missed(step, slice_index)
             model.inject_ecc(addr, granule, bits=2)
             read = await port.read(addr, user=attributes)
             assert read.resp == [Resp.SLVERR], f"read of an uncorrectable line: {read.resp}"
-            coverage.sample_ecc("data_double_read")
+            self._ecc_checked("data_double_read")
             if step == "data_double_evicted":
                 # Written back without the poisoned granule, so memory keeps its older bytes there
                 await regs.maintenance(self.defs["KN_MAINT_OP_CLEAN_INVALIDATE"],
                                        self.defs["KN_MAINT_SCOPE_RANGE"], base=addr, lines=1)
                 model.invalidated(tb.memory_line, [addr >> LINE_SHIFT])
-                coverage.sample_ecc("data_double_evicted")
+                self._ecc_checked("data_double_evicted")
                 read = await port.read(addr, user=attributes)
                 assert read.resp == [Resp.OKAY]
                 return
@@ -680,28 +685,28 @@ class AllFeatures:
             failed = await port.write(target, [(atomic_beat(target, 8, 1), 0)], size=3,
                                       user=user(partition=ECC_PARTITION, atomic=AtomicOp.ADD))
             assert failed.resp == [Resp.SLVERR] and failed.buser == 0
-            coverage.sample_ecc("data_double_atomic")
+            self._ecc_checked("data_double_atomic")
             partial = await port.write_line(addr, random_line(self.rng), strb=0x0F << (8 * granule),
                                             user=attributes)
             assert partial.resp == [Resp.SLVERR]
-            coverage.sample_ecc("data_double_partial_write")
+            self._ecc_checked("data_double_partial_write")
             healed = await port.write_line(addr, random_line(self.rng), strb=0xFF << (8 * granule),
                                            user=attributes)
             assert healed.resp == [Resp.OKAY]
             read = await port.read(addr, user=attributes)
             assert read.resp == [Resp.OKAY]
-            coverage.sample_ecc("data_double_healed")
+            self._ecc_checked("data_double_healed")
         elif step == "tag_single":
             if await self._flip_into(slice_index, addr, tag=True, bit0=9 + self.rng.randrange(20)) is None:
-                return
+                return self._flip_missed(step, slice_index)
             before = await regs.read("ERR_CNT_TAG_CORR")
             read = await port.read(addr, user=attributes)
             assert read.resp == [Resp.OKAY]
             assert await regs.read("ERR_CNT_TAG_CORR") == before + 1
-            coverage.sample_ecc("tag_single_lookup")
+            self._ecc_checked("tag_single_lookup")
         elif step == "tag_double_other":
             if await self._flip_into(slice_index, addr, tag=True, double=True, bit0=10, bit1=30) is None:
-                return
+                return self._flip_missed(step, slice_index)
             model.inject_tag_error(addr)
             # Lookups may find the error until the way is invalidated, and each gets SLVERR
             responses = []
@@ -715,7 +720,7 @@ class AllFeatures:
             assert responses[0] == Resp.SLVERR, f"lookup of a set with an uncorrectable tag: {responses}"
             assert responses[-1] == Resp.OKAY, f"the way with the error was not invalidated: {responses}"
             model.clear_tag_errors()
-            coverage.sample_ecc("tag_double_other_way")
+            self._ecc_checked("tag_double_other_way")
         elif step == "tag_double_pending":
             tb.set_memory_timing(read_latency=300)
             await arm_ecc(tb, slice_index, tag=True, double=True, bit0=9, bit1=12)
@@ -729,16 +734,18 @@ class AllFeatures:
                 await item.wait()
                 assert item.resp[0] == Resp.OKAY
             tb.set_memory_timing(read_latency=40)
-            if not await regs.read_field("ECC_INJECT", "arm"):
-                coverage.sample_ecc("tag_double_pending_way")
-            else:
+            taken = not await regs.read_field("ECC_INJECT", "arm")
+            if not taken:
                 await regs.write("ECC_INJECT", 0)
             # The repaired way keeps the line and every merged write
             read = await tb.ports[1 % self.cfg.num_ports].read(addr, user=attributes)
             assert read.resp == [Resp.OKAY]
+            if not taken:
+                return self._flip_missed(step, slice_index)
+            self._ecc_checked("tag_double_pending_way")
         elif step == "data_single_scrub":
             if await self._flip_into(slice_index, addr, granule=granule) is None:
-                return
+                return self._flip_missed(step, slice_index)
             model.inject_ecc(addr, granule, bits=1)
             before = await regs.read("ERR_CNT_DATA_CORR")
             await regs.write_fields("INTERNAL_SHARE", slots=16)
@@ -750,8 +757,33 @@ class AllFeatures:
                     break
             await regs.write_fields("SCRUB_CTRL", enable=0, interval=1024)
             assert await regs.read("ERR_CNT_DATA_CORR") == before + 1, "the scrubber found the error once"
-            coverage.sample_ecc("data_single_scrub")
+            self._ecc_checked("data_single_scrub")
         await self.pop_error_log()
+
+    def _ecc_checked(self, outcome):
+        coverage.sample_ecc(outcome)
+        self.ecc_checked[outcome] += 1
+        self.ecc_retries = 0
+
+    def _flip_missed(self, step, slice_index):
+        """No write of the slice took the flip, so nothing was checked: count it and run the step again."""
+        tb = self.tb
+        self.ecc_missed.append((step, slice_index, tb.now()))
+        tb.dut._log.warning(f"cycle {tb.now()}: ECC step {step} in slice {slice_index}: "
+                            "the flip was not applied, the step runs again")
+        self.ecc_index -= 1
+        self.ecc_retries += 1
+        if self.ecc_retries >= ECC_RETRIES:
+            raise AssertionError(f"ECC step {step}: the flip was not applied in {ECC_RETRIES} attempts "
+                                 f"in a row ({self.ecc_missed[-ECC_RETRIES:]})")
+
+    def check_ecc_outcomes(self):
+        """Every ECC outcome was checked at least once in the run."""
+        tb = self.tb
+        tb.checks["ecc_outcomes_checked"] = dict(self.ecc_checked)
+        tb.checks["ecc_flips_not_applied"] = [list(item) for item in self.ecc_missed]
+        missing = [outcome for outcome, count in self.ecc_checked.items() if not count]
+        assert not missing, f"ECC outcomes never checked: {', '.join(missing)}"
 
     async def pop_error_log(self):
         regs = self.regs
@@ -881,6 +913,7 @@ class AllFeatures:
             await self.invalidate_quiet()
         while self.ecc_index < len(ECC_STEPS):
             await self.ecc_step()
+        self.check_ecc_outcomes()
         self.mark("remaining invalidates and ECC steps")
         await self.check_invariants(probe=True)
         self.mark("final invariants")

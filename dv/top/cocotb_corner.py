@@ -1,6 +1,7 @@
 """Corner cases of the requirements and the design-review cases at the ports."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from model import Hint, Resp, user
 from top.env import KnTb
@@ -63,22 +64,143 @@ async def rmw_then_evict(dut):
     await tb.finish()
 
 
+class MemoryPortActivity:
+    """Handshakes of one memory port, sampled at the clock edge as the scoreboard samples them."""
+
+    def __init__(self, tb, index):
+        self.tb = tb
+        self.index = index
+        self.aw = []
+        self.w = []
+        self.b = []
+        self.ar = []
+        self.sig = tb.m_sig[index]
+        self.wvalid = getattr(tb.dut, f"m{index}_axi_wvalid")
+
+    async def run(self):
+        tb = self.tb
+        bit = 1 << self.index
+        while True:
+            await RisingEdge(tb.dut.clk)
+            if not tb.dut.rst_n.value:
+                continue
+            now = tb.now()
+            fire = {name: int(tb.fire[name].value) & bit for name in ("m_aw", "m_w", "m_b", "m_ar")}
+            if fire["m_aw"]:
+                self.aw.append((now, int(self.sig["awid"].value), int(self.sig["awaddr"].value)))
+            if fire["m_w"]:
+                self.w.append(now)
+            if fire["m_b"]:
+                self.b.append((now, int(self.sig["bid"].value)))
+            if fire["m_ar"]:
+                self.ar.append((now, int(self.sig["araddr"].value)))
+
+    async def wait_write_back(self, addr, limit=4000):
+        """The write-back of `addr` has its AW accepted and shows its W; returns the AW."""
+        for _ in range(limit):
+            found = [entry for entry in self.aw if entry[2] == addr]
+            if found and int(self.wvalid.value):
+                return found[-1]
+            await self.tb.cycles(1)
+        raise AssertionError(f"memory port {self.index}: no write-back of line {addr:#x} waiting with its W")
+
+
+def _hold_w(memory, stall):
+    memory.set_stall(stall, hold_w=True)
+
+
+def _release_w(memory):
+    channel = memory.write_if.w_channel
+    channel.clear_pause_generator()
+    channel.pause = False
+
+
+# Offsets of the memory's W handshake from the read's AR handshake that the
+# read's lookups can meet: its pick (cycle 3 of an unloaded read) to the end
+# of its T5 (cycle 8), and one cycle more
+MEETING = range(3, 10)
+# Offsets asked for in turn: the meeting window, W accepted before the AR,
+# W accepted after the lookups, then the window again
+OFFSETS = list(MEETING) + [-2, -1, 0, 1, 2, 10, 11] + list(MEETING) + [4, 5, 6]
+
+
 @cocotb.test()
 async def read_of_evicted_line_during_w(dut):
-    tb = KnTb(dut, timing=Timing(read_latency=20, write_latency=20, stall=0.5))
+    """Design review case 5: the read of an evicted line meets the W of its write-back.
+
+    Each round evicts a dirty line while the memory holds W, and then places
+    the memory's W handshake of that write-back at a chosen offset from the
+    AR handshake of a read of the line on the other port. The offsets come
+    from the ports alone, and every offset of the meeting window must be met.
+    Random backpressure stays on every other memory channel, and on W once it
+    was released. The scoreboard checks the data. A read whose AR follows the
+    W handshake cannot be forwarded, so it must read memory after the
+    write-back's B (*Knighton-LLC interface*, section "Memory ports").
+    """
+    stall = 0.5
+    tb = KnTb(dut, timing=Timing(read_latency=20, write_latency=20, stall=stall))
     await tb.start()
     rng = tb.rng
     port, other = tb.ports[0], tb.ports[1]
-    for spacing in range(24):
+    slice_index = 2 % tb.cfg.num_slices
+    memory = tb.memories[slice_index]
+    activity = MemoryPortActivity(tb, slice_index)
+    watcher = cocotb.start_soon(activity.run())
+    # Cycles from a call to its handshake, learned as the rounds go
+    ar_latency, w_latency = 1, 2
+    met = {}
+    for spacing, planned in enumerate(OFFSETS):
+        missing = [offset for offset in MEETING if offset not in met]
+        target = missing[0] if missing and spacing >= len(OFFSETS) - len(MEETING) - 3 else planned
         set_index = spacing % tb.cfg.num_sets
-        victim = same_set(tb.cfg, 2 % tb.cfg.num_slices, set_index, 1, start_tag=0x700 + spacing)[0]
+        victim = same_set(tb.cfg, slice_index, set_index, 1, start_tag=0x700 + spacing)[0]
         await port.write_line(victim, random_line(rng))
-        pending = await _evict_set(tb, 2 % tb.cfg.num_slices, set_index, port, tag=0x1000 + 32 * spacing)
-        await tb.cycles(spacing)
-        read = other.read_nowait(victim, arid=1)
+        _hold_w(memory, stall)
+        pending = await _evict_set(tb, slice_index, set_index, port, tag=0x1000 + 32 * spacing)
+        aw_cycle, awid, _ = await activity.wait_write_back(victim)
+        writes_seen = len(activity.w)
+
+        # Issue the read and release W so that their handshakes lie `target` cycles apart
+        lead = target + ar_latency - w_latency
+        issue_at, release_at = max(0, -lead), max(0, lead)
+        start = tb.now()
+        read = None
+        for cycle in range(max(issue_at, release_at) + 1):
+            if cycle == issue_at:
+                read = other.read_nowait(victim, arid=1)
+            if cycle == release_at:
+                _release_w(memory)
+            await tb.cycles(1)
+        for _ in range(2000):
+            if read.issued is not None and len(activity.w) > writes_seen:
+                break
+            await tb.cycles(1)
+        else:
+            raise AssertionError(f"round {spacing}: no AR handshake of the read or no W of the write-back")
+        ar_cycle = read.issued
+        w_cycle = activity.w[writes_seen]
+        memory.set_stall(stall)
+        ar_latency = ar_cycle - (start + issue_at)
+        w_latency = w_cycle - (start + release_at)
+        offset = w_cycle - ar_cycle
+
         for item in pending:
             await item.wait()
         await read.wait()
+        fetched = [cycle for cycle, addr in activity.ar if addr == victim and ar_cycle <= cycle <= read.done]
+        met.setdefault(offset, []).append("memory read" if fetched else "forwarded")
+        dut._log.info(f"round {spacing}: W accepted {offset} cycles after the read's AR (asked {target}), "
+                      f"{'read from memory' if fetched else 'no memory read'}")
+        if offset <= 0:
+            assert fetched, f"round {spacing}: W accepted before the read's AR, but the read did not read memory"
+        if fetched:
+            answered = [cycle for cycle, bid in activity.b if bid == awid and aw_cycle < cycle < fetched[0]]
+            assert answered, (f"round {spacing}: memory read of line {victim:#x} at cycle {fetched[0]} "
+                              "before the B of its write-back")
+    watcher.cancel()
+    tb.checks["read_meets_w"] = {str(offset): outcomes for offset, outcomes in sorted(met.items())}
+    missed = [offset for offset in MEETING if offset not in met]
+    assert not missed, f"offsets of the meeting window never met: {missed}; met {sorted(met)}"
     await tb.finish()
 
 

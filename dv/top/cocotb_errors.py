@@ -3,6 +3,7 @@
 import cocotb
 
 from model import Hint, Resp, user
+from top import errlog
 from top.cocotb_random import backpressure, hot_lines, random_traffic
 from top.env import KnTb
 from top.memory import Timing
@@ -65,7 +66,14 @@ async def errors_memory_read_logged(dut):
 
 @cocotb.test()
 async def errors_memory_write_logged(dut):
-    """Write-backs and write-arounds that memory refuses: OKAY at the port, counted and logged."""
+    """Write-backs and write-arounds that memory refuses: OKAY at the port, counted and logged.
+
+    Each of the four lines takes exactly one memory write, so ERR_CNT_MEM_WRITE
+    counts four events, IRQ_STATUS.MEM_ERR is set and the log holds one memory
+    write record per line with SLVERR, the line's slice, set and address
+    (*Knighton-LLC interface*, sections "Memory ports" and "Error counters and
+    error log").
+    """
     tb = KnTb(dut, timing=Timing(read_latency=30, write_latency=30))
     await tb.start()
     cfg = tb.cfg
@@ -88,6 +96,14 @@ async def errors_memory_write_logged(dut):
     info = await regs.read("ERR_LOG_INFO")
     assert regs.field("ERR_LOG_INFO", "KIND", info) == regs.defs["KN_ERR_KIND_MEM_WRITE"]
     assert regs.field("ERR_LOG_INFO", "RESP", info) == Resp.SLVERR
+    # One memory write per line, each an event of its own with the line's address
+    assert count == len(bad), f"{count} memory write errors counted for {len(bad)} failing writes"
+    assert (await errlog.irq_status(regs, "MEM_ERR"))["MEM_ERR"], "IRQ_STATUS.MEM_ERR not set"
+    records = await errlog.pop_records(regs)
+    expected = [errlog.line_record(cfg, regs, "MEM_WRITE", addr, resp=Resp.SLVERR) for addr in bad]
+    # Records enter the log in the order of the memory's B responses, which the test leaves open
+    errlog.check_records(sorted(records, key=errlog.by_address), sorted(expected, key=errlog.by_address),
+                         "failing memory writes")
     tb.clear_memory_errors()
     await tb.finish()
 

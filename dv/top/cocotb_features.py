@@ -4,7 +4,7 @@ import cocotb
 
 import kn_cases
 from model import AtomicOp, Burst, Resp, user
-from top import coverage
+from top import coverage, errlog
 from top.cocotb_corner import _evict_set
 from top.cocotb_perf import replay_backstop
 from top.cocotb_random import backpressure, hot_lines, random_traffic
@@ -473,6 +473,13 @@ async def arm_ecc(tb, slice_index, granule=0, double=False, tag=False, bit0=3, b
 
 @cocotb.test()
 async def partial_write_uncorrectable(dut):
+    """Single-bit error corrected, double-bit error read, partly written and healed.
+
+    Every data-row read that finds an error is one event with one record
+    (*Knighton-LLC interface*, section "ECC at the ports"): the corrected read,
+    the uncorrectable read, and the read-modify-writes of the partial and of
+    the covering write, which both read the row before the merge.
+    """
     tb = KnTb(dut)
     await tb.start()
     rng = tb.rng
@@ -498,15 +505,24 @@ async def partial_write_uncorrectable(dut):
     tb.model.inject_ecc(double, 2, bits=2)
     bad = await port.read(double, length=1, size=5)
     assert bad.resp == [Resp.SLVERR, Resp.SLVERR]
-    info = await regs.read("ERR_LOG_INFO")
-    assert regs.field("ERR_LOG_INFO", "KIND", info) in (regs.defs["KN_ERR_KIND_DATA_CORR"],
-                                                         regs.defs["KN_ERR_KIND_DATA_UNCORR"])
+    # The log shows its oldest record first: the corrected read of the first
+    # line, then the uncorrectable read. Both lines sit in way 0 of a fresh set.
+    corrected = errlog.line_record(tb.cfg, regs, "DATA_CORR", single, granule=5)
+    uncorrectable = errlog.line_record(tb.cfg, regs, "DATA_UNCORR", double, granule=2)
+    errlog.check_records(await errlog.pop_records(regs), [corrected, uncorrectable], "reads")
     partial = await port.write_line(double, random_line(rng), strb=0x0F << 16)
     assert partial.resp == [Resp.SLVERR]
+    errlog.check_records(await errlog.pop_records(regs), [uncorrectable], "partial write")
+    # The covering write still reads the row first and finds the granule failing
     healed = await port.write_line(double, random_line(rng), strb=0xFF << 16)
     assert healed.resp == [Resp.OKAY]
+    errlog.check_records(await errlog.pop_records(regs), [uncorrectable], "covering write")
     good = await port.read(double)
     assert good.resp == [Resp.OKAY]
+    errlog.check_records(await errlog.pop_records(regs), [], "read after the covering write")
+    events = await errlog.counters(regs)
+    assert events == dict(errlog.NO_EVENTS, DATA_CORR=1, DATA_UNCORR=3), f"error counters {events}"
+    assert await errlog.irq_status(regs, "CORR", "UNCORR") == {"CORR": True, "UNCORR": True}
     await tb.finish()
 
 
@@ -532,11 +548,19 @@ async def evicted_uncorrectable_granule(dut):
 
 @cocotb.test()
 async def tag_double_pending(dut):
-    """Design review case 11: the tag of a pending way is repaired from its miss."""
+    """Design review case 11: the tag of a pending way is repaired from its miss.
+
+    The flip lands in the tag write of the read miss's allocation (way 0 of a
+    fresh set), and the four partial writes that join the miss are the lookups
+    that can find it. Besides every response OKAY, the flip must have been
+    applied, the error counted and logged as an uncorrectable tag error, and
+    the line must read back with the merged writes after the fill.
+    """
     tb = KnTb(dut, timing=Timing(read_latency=300, write_latency=30))
     await tb.start()
     rng = tb.rng
     addr = lines_of_slice(tb.cfg, 3 % tb.cfg.num_slices, 1, start=0x23_0000_0000)[0]
+    before = await errlog.counters(tb.regs)
     await arm_ecc(tb, 3 % tb.cfg.num_slices, tag=True, double=True, bit0=9, bit1=12)
     pending = [tb.ports[0].read_nowait(addr, arid=1)]
     await tb.cycles(30)
@@ -546,6 +570,11 @@ async def tag_double_pending(dut):
     for item in pending:
         await item.wait()
         assert item.resp[0] == Resp.OKAY
+    assert not await tb.regs.read_field("ECC_INJECT", "arm"), "the tag flip was never applied"
+    # The repair came before this read, so its lookup finds no error
+    read = await tb.ports[0].read(addr, arid=2)
+    assert read.resp == [Resp.OKAY], f"read of the repaired line: {read.resp}"
+    await errlog.check_pending_repair(tb, addr, before, lookups=4)
     coverage.sample_ecc("tag_double_pending_way")
     coverage.sample_hazard("11_tag_error_pending_way")
     await tb.finish()
@@ -715,7 +744,19 @@ async def atomics_reserved_opcodes(dut):
 
 @cocotb.test()
 async def regulator_throttles_beside_hits(dut):
-    """Design review case 6 with more misses than the regulated partition has tokens for."""
+    """Design review case 6 with more misses than the regulated partition has tokens for.
+
+    Port 1 offers H = T / 2 reads of 32 lines of the other partition in the
+    window of T = 2,000 cycles, one every other cycle. The regulated partition
+    commits at most BURST + RATE x (T / 256 + 1) + 16 = 153 misses in the
+    window, each taking one pick, which leaves more pick slots than H, and its
+    requests wait in port 0's queue only. So the reads are not held, and only
+    those of the window's last 2 x 14 cycles (twice the read-hit latency
+    target) may be answered after it: at least H - 14 reads must be served in
+    the window. The other partition's counters must hold the 32 writes as
+    misses and every read, of which only the first read of each line may miss,
+    and only where port 1 is an I/O port, whose writes went around to memory.
+    """
     tb = KnTb(dut, stall_limit=20000)
     await tb.start()
     slow, fast = 22, 23
@@ -730,6 +771,11 @@ async def regulator_throttles_beside_hits(dut):
     assert committed <= bound, f"{committed} misses committed, regulator bound {bound:.0f}"
     dut._log.info(f"{committed} of {miss_lines} misses committed in {elapsed} cycles, "
                   f"{served} hits of the other partition")
+    offered = cycles // 2
+    # Reads offered in the window's last 2 x 14 cycles may be answered after it
+    late = 2 * 14 // 2
+    assert served >= offered - late, (
+        f"{served} of {offered} reads of the other partition served in {cycles} cycles")
     # The regulator was the limit when it used up its tokens with misses still waiting
     if miss_lines > committed >= burst + rate_value * elapsed / 256 - 2:
         coverage.sample_regulator("throttled")
@@ -738,4 +784,13 @@ async def regulator_throttles_beside_hits(dut):
     await tb.regs.write_fields("PART_REGULATOR", slow, rate=256, burst=64, enable=0)
     for item in outstanding:
         await item.wait()
+    # Its 32 lines lie in 32 sets, each beside at most one line of the other
+    # partition, so none is evicted once it is in the cache
+    fast_state = await tb.regs.monitor(0, fast)
+    hits, misses = fast_state["hits"], fast_state["misses"]
+    first_reads = 32 if tb.cfg.is_io_port(1) else 0
+    assert hits + misses == offered + 32 == tb.model.lookups.get((0, fast)), (
+        f"partition {fast}: {hits} hits and {misses} misses for {offered} reads and 32 writes")
+    assert misses <= 32 + first_reads, (
+        f"partition {fast}: {misses} misses, at most {32 + first_reads} expected for 32 lines")
     await tb.finish()

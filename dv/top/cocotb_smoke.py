@@ -92,6 +92,31 @@ async def _first_cycle_access(tb, addr, data):
     return reader
 
 
+async def _check_default_partitions(tb, addr):
+    """The partition table holds its reset values and the first requests were served by them.
+
+    Partition 0 has every way, a quota of every line and no regulator, so the
+    write of the first cycle allocated its line. Of the write and the read,
+    which meet in either order, one missed and the other hit the line.
+    """
+    regs = tb.regs
+    defs = regs.defs
+    lines = tb.cfg.lines_per_slice
+    for part in (0, 31, 63):
+        assert await regs.read("PART_WAY_MASK", part) == defs["KN_PART_WAY_MASK_RESET"], f"partition {part}"
+        assert await regs.read("PART_QUOTA", part) == regs.make("PART_QUOTA", capacity=lines, stash=lines), (
+            f"partition {part}")
+        assert await regs.read("PART_REGULATOR", part) == defs["KN_PART_REGULATOR_RESET"], f"partition {part}"
+    slice_index = tb.cfg.slice_of(addr)
+    state = await regs.monitor(slice_index, 0)
+    lookups = tb.model.lookups.get((slice_index, 0), 0)
+    expected = {"occupancy": 1, "stash_occupancy": 0, "hits": 1, "misses": 1}
+    found = {name: state[name] for name in expected}
+    assert found == expected and lookups == 2, (
+        f"slice {slice_index} partition 0 after the first requests: {found}, expected {expected} "
+        f"from {lookups} line requests")
+
+
 @cocotb.test()
 async def first_cycle_after_reset(dut):
     tb = KnTb(dut)
@@ -100,6 +125,7 @@ async def first_cycle_after_reset(dut):
     data = random_line(tb.rng)
     await _first_cycle_access(tb, addr, data)
     await tb.drain()
+    await _check_default_partitions(tb, addr)
     # A second reset with traffic in flight, then the same again
     writers = [tb.ports[p].write_line_nowait(addr + 64 * p, random_line(tb.rng), awid=p)
                for p in range(tb.cfg.num_ports)]
@@ -108,6 +134,8 @@ async def first_cycle_after_reset(dut):
     for pending in writers:
         await pending.wait()
     await _first_cycle_access(tb, addr, random_line(tb.rng))
+    await tb.drain()
+    await _check_default_partitions(tb, addr)
     await tb.finish()
 
 
