@@ -878,7 +878,9 @@ class AllFeatures:
         """Cycles of every step and of every maintenance and power wait, for sizing the run."""
         tb = self.tb
         tb.build_dir.mkdir(parents=True, exist_ok=True)
-        record = {"cycles": tb.now(), "steps": self.steps, "waits": tb.regs.completed}
+        record = {"cycles": tb.now(), "steps": self.steps, "waits": tb.regs.completed,
+                  "ecc_outcomes_checked": self.ecc_checked,
+                  "ecc_flips_not_applied": [list(item) for item in self.ecc_missed]}
         (tb.build_dir / f"steps_seed{tb.seed}.json").write_text(json.dumps(record, indent=1) + "\n")
 
     async def run(self):
