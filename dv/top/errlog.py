@@ -97,6 +97,7 @@ async def check_pending_repair(tb, addr, before, lookups, way=0):
     assert 1 <= found <= lookups, (
         f"{found} uncorrectable tag events for a pending way that {lookups} lookups could find")
     assert events == dict(NO_EVENTS, TAG_UNCORR=found), f"error events {events}"
+    tb.checks.setdefault("pending_tag_events", []).append(found)
     record = expected_record(regs, "TAG_UNCORR", tb.cfg.slice_of(addr), tb.cfg.set_of(addr), way=way)
     check_records(await pop_records(regs), [record] * found, f"pending way of line {addr:#x}")
     assert (await irq_status(regs, "UNCORR"))["UNCORR"], "IRQ_STATUS.UNCORR not set"
