@@ -84,7 +84,7 @@ First review
      - lost write
      - The tag of a pending way is repaired from its MSHR's copy.
      - fixed; open for a pending tag that fails with no lookup of its set before its MSHR retires, because closing it needs a tag check at every fill or retirement; no test for that case
-     - ``test_tag_double_pending`` (every response OKAY, but it does not read back whether the flip was applied); ``test_tag_double_pending_then_read`` (flip applied, then three reads of the line); ``test_tag_double_several_pending_ways`` (two and three pending ways of one set, each counted in ERR_CNT_TAG_UNCORR). No test places the open case.
+     - ``test_tag_double_pending`` (flip applied, the uncorrectable tag events logged with their set and way, the merged writes read back); ``test_tag_double_pending_then_read`` (flip applied, then three reads of the line); ``test_tag_double_several_pending_ways`` (two and three pending ways of one set, each counted in ERR_CNT_TAG_UNCORR). No test places the open case.
    * - 12
      - With the MSHR table full of streaming misses, a freed entry sits idle while the waiting miss comes back through the pipe, which gives 64 / 96 = 0.67 lines per cycle against 0.70.
      - target miss

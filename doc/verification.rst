@@ -316,7 +316,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - see Sizes
    * - ``test_first_cycle_after_reset``
      - layout
-     - a write, a read and an APB read of ID presented as reset ends: the first AR or AW ready comes within ``NUM_SETS`` + 64 cycles, no memory request is made before it, all three are answered; then a second reset with a write from every port in flight and the same again. That nothing is taken earlier is asserted by ``kn_ingress_chk`` (``a_no_port_pick_before_init``), not by the test.
+     - a write, a read and an APB read of ID presented as reset ends: the first AR or AW ready comes within ``NUM_SETS`` + 64 cycles, no memory request is made before it, all three are answered; then a second reset with a write from every port in flight and the same again. After each reset the reset values of PART_WAY_MASK, PART_QUOTA and PART_REGULATOR of partitions 0, 31 and 63 are read, and partition 0's monitors after the first write and read show occupancy 1, stash occupancy 0, one hit and one miss, as the model's two line requests give. That nothing is taken earlier is asserted by ``kn_ingress_chk`` (``a_no_port_pick_before_init``), not by the test.
      - passed
    * - ``test_first_cycle_after_reset_full``
      - full
@@ -392,7 +392,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - passed
    * - ``test_errors_memory_write_logged``
      - layout
-     - a refused write-around and three refused write-backs of a clean: OKAY at the port, ERR_CNT_MEM_WRITE at least 4, the last record of kind MEM_WRITE with SLVERR; its address and IRQ_STATUS are not checked
+     - a refused write-around and three refused write-backs of a clean: OKAY at the port, ERR_CNT_MEM_WRITE exactly 4, IRQ_STATUS.MEM_ERR set, and exactly four MEM_WRITE records with SLVERR, each with the slice, set and address of its failing line; their order follows the memory's B order and is not checked
      - passed
    * - ``test_read_miss_of_dirty_victim_in_writeback``
      - layout
@@ -404,7 +404,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - passed
    * - ``test_read_of_evicted_line_during_w``
      - layout
-     - design review case 5: reads of freshly evicted lines at 24 spacings with random W backpressure
+     - design review case 5: reads of freshly evicted lines with the write-back's W handshake placed -2 to 11 cycles from the read's AR handshake (memory W held), every offset from 3 to 9 required, data checked by the model; a read whose W was accepted at or before its AR reads memory after the B. Offsets up to 4 read memory and 5 or more were forwarded in the CI run
      - passed
    * - ``test_partial_writearound_read``
      - layout
@@ -432,7 +432,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - passed
    * - ``test_tag_double_pending_then_read``
      - layout
-     - a double-bit tag flip, checked as applied, on the pending way of a read miss in every slice, partial writes merged from both ports, every response OKAY, then three reads of the line
+     - a double-bit tag flip, checked as applied, on the pending way of a read miss in every slice, partial writes merged from both ports, every response OKAY, then three reads of the line; in every slice one to four uncorrectable tag events with records of the right slice, set and way, IRQ_STATUS.UNCORR set and no other counter moved
      - passed
    * - ``test_tag_double_several_pending_ways``
      - layout
@@ -528,7 +528,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - passed
    * - ``test_regulator_throttles_beside_hits``
      - layout
-     - 200 misses against 128 + T / 256 tokens in 2,000 cycles stay within the same bound; the hits of the other partition are offered but not checked
+     - 200 misses against 128 + T / 256 tokens in 2,000 cycles stay within the same bound; at least 986 of the other partition's 1,000 reads are served in the window (a bound derived in the test from the regulator settings, since the interface gives no figure), and its hits plus misses equal the model's 1,032 line requests with at most 64 misses
      - passed
    * - ``test_partition_isolation``
      - layout
@@ -536,7 +536,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - passed
    * - ``test_partial_write_uncorrectable``
      - layout
-     - second review case 5: a single-bit data flip corrected and counted once (the correction done), a double-bit flip gives SLVERR on both beats of a read, a partial write into the granule gets SLVERR and a covering write heals it
+     - second review case 5: a single-bit data flip corrected and counted once (the correction done), a double-bit flip gives SLVERR on both beats of a read, a partial write into the granule gets SLVERR and a covering write heals it; the log records are checked in order (DATA_CORR granule 5, then DATA_UNCORR granule 2 for the read, the partial write and the covering write, which reads the row before merging, and nothing after the healed read), and the counters end at 1 corrected and 3 uncorrectable
      - passed
    * - ``test_evicted_uncorrectable_granule``
      - layout
@@ -544,7 +544,7 @@ Every top-level test also makes the checks of every test (see What every test ch
      - passed
    * - ``test_tag_double_pending``
      - layout
-     - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY. The test does not check that the flip was applied.
+     - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY; the flip is checked as applied (ECC_INJECT.ARM reads 0), one to four uncorrectable tag events with records of the right slice, set and way 0, IRQ_STATUS.UNCORR set, no other counter moved, and the line reads back with the merged writes
      - passed
    * - ``test_tag_single_hit_way_during_fill``
      - layout
@@ -1205,7 +1205,7 @@ All-feature random test
 
 In each phase the memories get new latencies and the ports and memories random backpressure on every channel, two lines of each slice answer reads with SLVERR or DECERR and two answer writes with an error, and the scrubber runs in every other phase. One phase fills the MSHR table of a slice with 96 read misses at a memory latency of 300 cycles, followed by a failing fill with a dozen requests joined to it and one more request sent as the fill returns. Another fills the write-back buffer and the write tracking with dirty evictions while the memory holds W for 400 cycles and then answers B after 300. Meanwhile a controller works the registers every 50 to 250 cycles, taking these events in random order: a clean or clean-and-invalidate (every operation and scope in turn) followed by the scope check and an occupancy sample, a way-mask or quota change of a traffic partition, a way power-down or power-up, an occupancy sample, a regulator window that checks BURST + RATE x (T / 256 + 1) + 16 against MON_MISSES, and an INTERNAL_SHARE change. The middle phase ends with a reset at a random point of its traffic instead.
 
-After each phase the test waits for every response and the power change, clears the memory errors and checks the quotas and the probe count. It then runs an invalidate with nothing in flight, by range, partition or all in turn, after which the model takes the memories' content for the lines of the scope, the next clean of the rotation (with nothing in flight every line of its scope must then be in memory), the next way power change, and two ECC steps. ECC flips are armed only with the traffic stopped, because a flip goes into the next write of the slice, which under traffic could be any line. Each step writes a fresh line that takes the flip and checks the outcome: a corrected data error, a double-bit data error read, used by an atomic, partly written and then healed, a corrected tag error, a double-bit tag error in another way (SLVERR until the way is invalidated, line lost), a double-bit data error cleaned out of the cache (memory keeps the old granule), a single-bit error that the scrubber finds, and last a double-bit tag error in a pending way (repaired, every request OKAY, the line still there). The error log is emptied before and after each step. The run ends with the quota and probe checks, a clean-and-invalidate of all lines, the memory compare and every occupancy counter at 0.
+After each phase the test waits for every response and the power change, clears the memory errors and checks the quotas and the probe count. It then runs an invalidate with nothing in flight, by range, partition or all in turn, after which the model takes the memories' content for the lines of the scope, the next clean of the rotation (with nothing in flight every line of its scope must then be in memory), the next way power change, and two ECC steps. ECC flips are armed only with the traffic stopped, because a flip goes into the next write of the slice, which under traffic could be any line. Each step writes a fresh line that takes the flip and checks the outcome: a corrected data error, a double-bit data error read, used by an atomic, partly written and then healed, a corrected tag error, a double-bit tag error in another way (SLVERR until the way is invalidated, line lost), a double-bit data error cleaned out of the cache (memory keeps the old granule), a single-bit error that the scrubber finds, and last a double-bit tag error in a pending way (repaired, every request OKAY, the line still there). The error log is emptied before and after each step. A step whose flip was not taken is counted and run again, three misses in a row fail the test, and the run must have checked each of the ten outcomes at least once (at both sizes); the counts of each run go to ``steps_seed<N>.json`` in its build folder. The run ends with the quota and probe checks, a clean-and-invalidate of all lines, the memory compare and every occupancy counter at 0.
 
 Size of the full-size run
 -------------------------
