@@ -18,17 +18,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/kn_pkg.sv"
 
 // Bound checkers take whole records and check a few fields of each, and
 // their shadow models (simulation only, never synthesized) use blocking
-// assignments and initial values for their scoreboards.
+// assignments for their scoreboards.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/checkers/*"
 lint_off -rule BLKSEQ -file "*rtl/checkers/*"
-lint_off -rule PROCASSINIT -file "*rtl/checkers/*"
 
-// The FIFO checker also serves depths where some of its bounds hold by
-// construction.
-lint_off -rule CMPCONST -file "*rtl/checkers/kn_fifo_chk.sv"
-
-// The error record and the maintenance command travel whole; the error log
-// reads the fields of its own record and the tag pipe never needs the
-// command's operation, which reaches it with each walk operation.
+// The error record travels whole, and the error log reads only the fields
+// of its own record.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/kn_csr_err_log.sv" -match "*event_sel*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/slice/kn_tp_decide.sv" -match "*maint_cmd_i*"
