@@ -16,6 +16,12 @@ TAG_FLIPS = ((12, 30), (9, 27), (14, 33))
 SET = 5
 
 
+async def started(dut, seed, **options):
+    env = Env(dut, NUM_SETS, seed=seed, **options)
+    await env.reset()
+    return env
+
+
 async def settle(env, cycles):
     for _ in range(cycles):
         await FallingEdge(env.dut.clk_i)
@@ -44,6 +50,24 @@ async def flipped_set(env, pending, lost, extra=()):
     return lines[:lost], lines[lost:]
 
 
+def tag_events(env):
+    return sorted((e["kind"], e["set"], e["way"]) for e in env.err_events)
+
+
+def check_events_against_reference(env):
+    events = tag_events(env)
+    assert events == sorted(env.ref.err_log), f"tag error events {events}, reference {env.ref.err_log}"
+
+
+async def read_again(env, lines):
+    """Reads each line once more, then checks the partition counters and ends the test."""
+    for line in lines:
+        env.op("READ", line)
+    await env.drain()
+    await env.check_counters([0])
+    env.finish()
+
+
 def mshr_of(env, line):
     for index, entry in env.mshrs.items():
         if entry["line"] == line:
@@ -60,8 +84,7 @@ async def repair_retire_between_passes(dut):
     allocates), and the line of way 1 must still hit afterwards. The MSHR
     holds the entry until its way is rebuilt, so it retires only after the
     second pass."""
-    env = Env(dut, NUM_SETS, seed=31, fill_lat=(900, 900))
-    await env.reset()
+    env = await started(dut, 31, fill_lat=(900, 900))
     _, pending = await flipped_set(env, pending=2, lost=0)
     assert [mshr_of(env, line)[1]["way"] for line in pending] == [0, 1], "pending ways"
     target = env.line(SET, 3100)
@@ -108,16 +131,14 @@ async def two_lost_ways_occupancy(dut):
     """Two ways outside pending lines turn uncorrectable, and one read of a
     third line in the set finds both. It gets SLVERR and invalidates both, so
     the partition's occupancy must fall by two."""
-    env = Env(dut, NUM_SETS, seed=32)
-    await env.reset()
+    env = await started(dut, 32)
     lost, _ = await flipped_set(env, pending=0, lost=2)
     await env.drain()
     await env.check_counters([0])
     env.op("READ", env.line(SET, 3100))
     await env.drain()
     assert all(env.ref.find(line) is None for line in lost), "reference kept a lost line"
-    events = sorted((e["kind"], e["set"], e["way"]) for e in env.err_events)
-    assert events == sorted(env.ref.err_log), f"tag error events {events}, reference {env.ref.err_log}"
+    check_events_against_reference(env)
     await env.check_counters([0])
     env.finish()
 
@@ -128,8 +149,7 @@ async def lost_way_partition_bits_flipped(dut):
     double-bit flip in its partition field (bits 5 and 21). The read that
     finds the way invalidates it, so partition 0 must lose the line from its
     occupancy."""
-    env = Env(dut, NUM_SETS, seed=37)
-    await env.reset()
+    env = await started(dut, 37)
     line = env.line(SET, 3000)
     env.inject_queue.append((True, 5, 21))
     env.op("WRITE", line, full=True)
@@ -151,8 +171,7 @@ async def repair_passes_with_event_fifo_full(dut):
     full replay without a repair, and once the log drains, every way is
     reported once, the pending ways are repaired and the read gets SLVERR on
     its last pass."""
-    env = Env(dut, NUM_SETS, seed=33, fill_lat=(1500, 1500))
-    await env.reset()
+    env = await started(dut, 33, fill_lat=(1500, 1500))
     others = [env.line(8 + index, 3200 + index) for index in range(4)]
     extra = [((False, 3 + index, 0), dict(kind="WRITE", full=True), line) for index, line in enumerate(others)]
     _, pending = await flipped_set(env, pending=2, lost=1, extra=extra)
@@ -167,13 +186,8 @@ async def repair_passes_with_event_fifo_full(dut):
     expected = env.expected_by_age[final["age"]]
     assert len(expected["repairs"]) == 2, f"repairs {expected['repairs']}"
     assert env.replays["ERR_FULL"] > 2, "the event FIFO never filled"
-    events = sorted((e["kind"], e["set"], e["way"]) for e in env.err_events)
-    assert events == sorted(env.ref.err_log), f"tag error events {events}, reference {env.ref.err_log}"
-    for line in pending:
-        env.op("READ", line)
-    await env.drain()
-    await env.check_counters([0])
-    env.finish()
+    check_events_against_reference(env)
+    await read_again(env, pending)
 
 
 @cocotb.test()
@@ -182,8 +196,7 @@ async def repair_passes_many_readers(dut):
     other lines of the set picked back to back, each replaying at once while
     a way is left. Every read must commit within a bounded time (no livelock
     among the immediate wakes), with the outcome the reference gives."""
-    env = Env(dut, NUM_SETS, seed=34, fill_lat=(1500, 1500))
-    await env.reset()
+    env = await started(dut, 34, fill_lat=(1500, 1500))
     _, pending = await flipped_set(env, pending=3, lost=0)
     readers = [env.op("READ", env.line(SET, 3100 + index)) for index in range(6)]
     start = env.cycle
@@ -196,11 +209,7 @@ async def repair_passes_many_readers(dut):
     assert all(r["age"] in env.committed for r in readers), f"readers still uncommitted after {took} cycles"
     assert env.replays["ERR_FULL"] >= 2, "no pass left a way over"
     await env.drain()
-    for line in pending:
-        env.op("READ", line)
-    await env.drain()
-    await env.check_counters([0])
-    env.finish()
+    await read_again(env, pending)
 
 
 @cocotb.test()
@@ -208,19 +217,14 @@ async def repair_passes_scrub_step(dut):
     """A scrub step of way 2 in a set with uncorrectable pending ways 0 and 1
     repairs way 0, replays, repairs way 1 and then commits. Both pending
     lines keep their ways."""
-    env = Env(dut, NUM_SETS, seed=35, fill_lat=(1500, 1500))
-    await env.reset()
+    env = await started(dut, 35, fill_lat=(1500, 1500))
     _, pending = await flipped_set(env, pending=2, lost=0)
     step = env.op("SCRUB", SET, by_way=True, way=2)
     await env.drain()
     assert env.replays_by_age[step["age"]] == 1, f"{env.replays_by_age[step['age']]} replays of the scrub step"
-    events = sorted((e["kind"], e["set"], e["way"]) for e in env.err_events)
+    events = tag_events(env)
     assert events == [(3, SET, 0), (3, SET, 1)], f"tag error events {events}"
-    for line in pending:
-        env.op("READ", line)
-    await env.drain()
-    await env.check_counters([0])
-    env.finish()
+    await read_again(env, pending)
 
 
 @cocotb.test()
@@ -230,8 +234,7 @@ async def repair_fill_invalidation_beside_pending_way(dut):
     invalidates it without a replay. A later read miss of another line in
     the set repairs way 0, reports it once, allocates, and way 0 keeps its
     line."""
-    env = Env(dut, NUM_SETS, seed=36, fill_lat=(1500, 1500))
-    await env.reset()
+    env = await started(dut, 36, fill_lat=(1500, 1500))
     lines = [env.line(SET, 3000 + index) for index in range(2)]
     env.fill_errors.add(lines[1])
     _, pending = await flipped_set(env, pending=2, lost=0)
@@ -249,10 +252,7 @@ async def repair_fill_invalidation_beside_pending_way(dut):
     assert final["age"] in env.committed, "the read did not commit"
     assert mshr_of(env, target)[1] is not None, "the read did not allocate"
     assert env.replays_by_age[final["age"]] == 0, "the read replayed with no way left over"
-    events = sorted((e["kind"], e["set"], e["way"]) for e in env.err_events)
+    events = tag_events(env)
     assert events == [(3, SET, 0)], f"tag error events {events}"
     await env.drain()
-    env.op("READ", lines[0])
-    await env.drain()
-    await env.check_counters([0])
-    env.finish()
+    await read_again(env, lines[:1])
