@@ -1,4 +1,62 @@
 // kn_mem_wr against a copy with another reset value of trk_wsent_q
+
+// One side of the miter
+`define KN_MEM_WR_SIDE(module_name, instance_name, outputs)  \
+  module_name #(                                             \
+      .WB_DEPTH (WB_DEPTH),                                  \
+      .TRK_DEPTH(TRK_DEPTH)                                  \
+  ) instance_name (                                          \
+      .clk_i           (clk_i),                              \
+      .rst_ni          (rst_ni),                             \
+      .line_t2_i       (line_t2_i),                          \
+      .wb_hit_t2_o     (outputs.wb_hit),                     \
+      .wb_fwd_t2_o     (outputs.wb_fwd),                     \
+      .wb_fwd_idx_t2_o (outputs.wb_fwd_idx),                 \
+      .trk_hit_t2_o    (outputs.trk_hit),                    \
+      .wb_free_count_o (outputs.wb_free_count),              \
+      .trk_free_count_o(outputs.trk_free_count),             \
+      .alloc_i         (alloc_i),                            \
+      .alloc_info_i    (alloc_info_i),                       \
+      .wb_idx_o        (outputs.wb_idx),                     \
+      .trk_idx_o       (outputs.trk_idx),                    \
+      .pin_i           (pin_i),                              \
+      .pin_idx_i       (pin_idx_i),                          \
+      .wb_valid_i      (wb_valid_i),                         \
+      .wb_i            (wb_i),                               \
+      .check_line_i    (check_line_i),                       \
+      .check_own_i     (check_own_i),                        \
+      .check_own_idx_i (check_own_idx_i),                    \
+      .check_blocked_o (outputs.check_blocked),              \
+      .fwd_req_i       (fwd_req_i),                          \
+      .fwd_wb_idx_i    (fwd_wb_idx_i),                       \
+      .fwd_mshr_idx_i  (fwd_mshr_idx_i),                     \
+      .fwd_accept_o    (outputs.fwd_accept),                 \
+      .fwd_valid_o     (outputs.fwd_valid),                  \
+      .fwd_fill_o      (outputs.fwd_fill),                   \
+      .fwd_take_i      (fwd_take_i),                         \
+      .aw_hold_i       (aw_hold_i),                          \
+      .awvalid_o       (outputs.awvalid),                    \
+      .awready_i       (awready_i),                          \
+      .awid_o          (outputs.awid),                       \
+      .awline_o        (outputs.awline),                     \
+      .awpart_o        (outputs.awpart),                     \
+      .wvalid_o        (outputs.wvalid),                     \
+      .wready_i        (wready_i),                           \
+      .wdata_o         (outputs.wdata),                      \
+      .wstrb_o         (outputs.wstrb),                      \
+      .bvalid_i        (bvalid_i),                           \
+      .bready_o        (outputs.bready),                     \
+      .bid_i           (bid_i),                              \
+      .bresp_i         (bresp_i),                            \
+      .b_enable_i      (b_enable_i),                         \
+      .wb_freed_o      (outputs.wb_freed),                   \
+      .trk_freed_o     (outputs.trk_freed),                  \
+      .trk_freed_line_o(outputs.trk_freed_line),             \
+      .b_err_o         (outputs.b_err),                      \
+      .b_err_line_o    (outputs.b_err_line),                 \
+      .trk_busy_o      (outputs.trk_busy)                    \
+  );
+
 module kn_mem_wr_wsent
   import kn_pkg::*;
 #(
@@ -64,115 +122,8 @@ module kn_mem_wr_wsent
   side_t gold_out;
   side_t gate_out;
 
-  kn_mem_wr #(
-      .WB_DEPTH (WB_DEPTH),
-      .TRK_DEPTH(TRK_DEPTH)
-  ) gold (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .line_t2_i       (line_t2_i),
-      .wb_hit_t2_o     (gold_out.wb_hit),
-      .wb_fwd_t2_o     (gold_out.wb_fwd),
-      .wb_fwd_idx_t2_o (gold_out.wb_fwd_idx),
-      .trk_hit_t2_o    (gold_out.trk_hit),
-      .wb_free_count_o (gold_out.wb_free_count),
-      .trk_free_count_o(gold_out.trk_free_count),
-      .alloc_i         (alloc_i),
-      .alloc_info_i    (alloc_info_i),
-      .wb_idx_o        (gold_out.wb_idx),
-      .trk_idx_o       (gold_out.trk_idx),
-      .pin_i           (pin_i),
-      .pin_idx_i       (pin_idx_i),
-      .wb_valid_i      (wb_valid_i),
-      .wb_i            (wb_i),
-      .check_line_i    (check_line_i),
-      .check_own_i     (check_own_i),
-      .check_own_idx_i (check_own_idx_i),
-      .check_blocked_o (gold_out.check_blocked),
-      .fwd_req_i       (fwd_req_i),
-      .fwd_wb_idx_i    (fwd_wb_idx_i),
-      .fwd_mshr_idx_i  (fwd_mshr_idx_i),
-      .fwd_accept_o    (gold_out.fwd_accept),
-      .fwd_valid_o     (gold_out.fwd_valid),
-      .fwd_fill_o      (gold_out.fwd_fill),
-      .fwd_take_i      (fwd_take_i),
-      .aw_hold_i       (aw_hold_i),
-      .awvalid_o       (gold_out.awvalid),
-      .awready_i       (awready_i),
-      .awid_o          (gold_out.awid),
-      .awline_o        (gold_out.awline),
-      .awpart_o        (gold_out.awpart),
-      .wvalid_o        (gold_out.wvalid),
-      .wready_i        (wready_i),
-      .wdata_o         (gold_out.wdata),
-      .wstrb_o         (gold_out.wstrb),
-      .bvalid_i        (bvalid_i),
-      .bready_o        (gold_out.bready),
-      .bid_i           (bid_i),
-      .bresp_i         (bresp_i),
-      .b_enable_i      (b_enable_i),
-      .wb_freed_o      (gold_out.wb_freed),
-      .trk_freed_o     (gold_out.trk_freed),
-      .trk_freed_line_o(gold_out.trk_freed_line),
-      .b_err_o         (gold_out.b_err),
-      .b_err_line_o    (gold_out.b_err_line),
-      .trk_busy_o      (gold_out.trk_busy)
-  );
-
-  kn_mem_wr_gate #(
-      .WB_DEPTH (WB_DEPTH),
-      .TRK_DEPTH(TRK_DEPTH)
-  ) gate (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .line_t2_i       (line_t2_i),
-      .wb_hit_t2_o     (gate_out.wb_hit),
-      .wb_fwd_t2_o     (gate_out.wb_fwd),
-      .wb_fwd_idx_t2_o (gate_out.wb_fwd_idx),
-      .trk_hit_t2_o    (gate_out.trk_hit),
-      .wb_free_count_o (gate_out.wb_free_count),
-      .trk_free_count_o(gate_out.trk_free_count),
-      .alloc_i         (alloc_i),
-      .alloc_info_i    (alloc_info_i),
-      .wb_idx_o        (gate_out.wb_idx),
-      .trk_idx_o       (gate_out.trk_idx),
-      .pin_i           (pin_i),
-      .pin_idx_i       (pin_idx_i),
-      .wb_valid_i      (wb_valid_i),
-      .wb_i            (wb_i),
-      .check_line_i    (check_line_i),
-      .check_own_i     (check_own_i),
-      .check_own_idx_i (check_own_idx_i),
-      .check_blocked_o (gate_out.check_blocked),
-      .fwd_req_i       (fwd_req_i),
-      .fwd_wb_idx_i    (fwd_wb_idx_i),
-      .fwd_mshr_idx_i  (fwd_mshr_idx_i),
-      .fwd_accept_o    (gate_out.fwd_accept),
-      .fwd_valid_o     (gate_out.fwd_valid),
-      .fwd_fill_o      (gate_out.fwd_fill),
-      .fwd_take_i      (fwd_take_i),
-      .aw_hold_i       (aw_hold_i),
-      .awvalid_o       (gate_out.awvalid),
-      .awready_i       (awready_i),
-      .awid_o          (gate_out.awid),
-      .awline_o        (gate_out.awline),
-      .awpart_o        (gate_out.awpart),
-      .wvalid_o        (gate_out.wvalid),
-      .wready_i        (wready_i),
-      .wdata_o         (gate_out.wdata),
-      .wstrb_o         (gate_out.wstrb),
-      .bvalid_i        (bvalid_i),
-      .bready_o        (gate_out.bready),
-      .bid_i           (bid_i),
-      .bresp_i         (bresp_i),
-      .b_enable_i      (b_enable_i),
-      .wb_freed_o      (gate_out.wb_freed),
-      .trk_freed_o     (gate_out.trk_freed),
-      .trk_freed_line_o(gate_out.trk_freed_line),
-      .b_err_o         (gate_out.b_err),
-      .b_err_line_o    (gate_out.b_err_line),
-      .trk_busy_o      (gate_out.trk_busy)
-  );
+  `KN_MEM_WR_SIDE(kn_mem_wr, gold, gold_out)
+  `KN_MEM_WR_SIDE(kn_mem_wr_gate, gate, gate_out)
 
   // First cycle
   logic first_q = 1'b1;
@@ -251,3 +202,5 @@ module kn_mem_wr_wsent
   end
 
 endmodule
+
+`undef KN_MEM_WR_SIDE
