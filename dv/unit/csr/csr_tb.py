@@ -8,6 +8,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
+from kn_records import MAINT_CMD, SLICE_CFG, pack, unpack
+
 NUM_PORTS = int(os.environ["KN_NUM_PORTS"])
 NUM_CORE_PORTS = int(os.environ["KN_NUM_CORE_PORTS"])
 NUM_SLICES = int(os.environ["KN_NUM_SLICES"])
@@ -19,28 +21,10 @@ WAYS = 16
 
 # Packed record layouts, most significant field first
 PART_CFG = [("way_mask", 16), ("quota", 16), ("stash_quota", 16), ("reg_en", 1), ("rate", 12), ("burst", 12)]
-SLICE_CFG = [("scrub_en", 1), ("scrub_interval", 16), ("maint_share", 5), ("way_power", 16)]
-MAINT_CMD = [("op", 2), ("scope", 2), ("part", 6), ("base", 42), ("lines", 42)]
 INJECT = [("tag", 1), ("double_bit", 1), ("bit0", 10), ("bit1", 10)]
 STAT_REQ = [("kind", 3), ("part", 6)]
 ERR = [("kind", 3), ("set", 11), ("way", 4), ("line", 42), ("granule", 3), ("scrub", 1), ("resp", 2)]
 ERR_W = sum(w for _, w in ERR)
-
-
-def unpack(value, layout):
-    fields = {}
-    pos = sum(w for _, w in layout)
-    for name, width in layout:
-        pos -= width
-        fields[name] = (value >> pos) & ((1 << width) - 1)
-    return fields
-
-
-def pack(fields, layout):
-    value = 0
-    for name, width in layout:
-        value = (value << width) | (fields.get(name, 0) & ((1 << width) - 1))
-    return value
 
 
 def get(signal):

@@ -8,6 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import kn_cases
+from kn_records import MAINT_CMD, SLICE_CFG, pack, unpack
 
 SEEDS = kn_cases.load("unit_maint")["seeds"]
 
@@ -30,24 +31,6 @@ PIPE_OP = [
     ("stash", 1), ("excl", 1), ("full_line", 1), ("wdb_idx", 5), ("amo", 11), ("by_way", 1), ("way", 4),
     ("mshr", 6), ("age", 12), ("replayed", 1),
 ]
-SLICE_CFG = [("scrub_en", 1), ("scrub_interval", 16), ("maint_share", 5), ("way_power", 16)]
-MAINT_CMD = [("op", 2), ("scope", 2), ("part", 6), ("base", 42), ("lines", 42)]
-
-
-def unpack(value, layout):
-    fields = {}
-    pos = sum(w for _, w in layout)
-    for name, width in layout:
-        pos -= width
-        fields[name] = (value >> pos) & ((1 << width) - 1)
-    return fields
-
-
-def pack(fields, layout):
-    value = 0
-    for name, width in layout:
-        value = (value << width) | (fields.get(name, 0) & ((1 << width) - 1))
-    return value
 
 
 def slice_hash(line):
