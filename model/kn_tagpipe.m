@@ -633,6 +633,21 @@ begin
   return false;
 end;
 
+-- Replay rule 4: the oldest queued op waiting on the cause, NUM_OPS if none
+function oldest_waiter(cause: cause_t): op_count_t;
+var best_age: op_count_t;
+begin
+  best_age := NUM_OPS;
+  for q: queue_index_t do
+    if queue[q].valid then
+      if queue[q].cause = cause & queue[q].op < best_age then
+        best_age := queue[q].op;
+      end;
+    end;
+  end;
+  return best_age;
+end;
+
 function ready_entry_exists(): boolean;
 begin
   return exists q: queue_index_t do queue[q].valid & entry_ready(q) end;
@@ -1340,27 +1355,13 @@ ruleset offer: boolean; kind: kind_t; line: line_t;
 
     -- Replay rule 4: a freed MSHR or write-back entry is kept for the oldest waiter
     if isundefined(mshr_owner) & mshr.state = MSHR_FREE then
-      best_age := NUM_OPS;
-      for q: queue_index_t do
-        if queue[q].valid then
-          if queue[q].cause = CAUSE_MSHR_FULL & queue[q].op < best_age then
-            best_age := queue[q].op;
-          end;
-        end;
-      end;
+      best_age := oldest_waiter(CAUSE_MSHR_FULL);
       if best_age < NUM_OPS then
         mshr_owner := best_age;
       end;
     end;
     if isundefined(write_back_owner) & write_back.state = WB_FREE & tracker.state = TRK_FREE then
-      best_age := NUM_OPS;
-      for q: queue_index_t do
-        if queue[q].valid then
-          if queue[q].cause = CAUSE_WRITE_BACK_FULL & queue[q].op < best_age then
-            best_age := queue[q].op;
-          end;
-        end;
-      end;
+      best_age := oldest_waiter(CAUSE_WRITE_BACK_FULL);
       if best_age < NUM_OPS then
         write_back_owner := best_age;
       end;
