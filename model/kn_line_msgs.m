@@ -379,6 +379,16 @@ begin
   undefine write_back[w].tracker;
 end;
 
+procedure clear_tracker(t: tracker_t);
+begin
+  tracker[t].state := TRK_FREE;
+  undefine tracker[t].line;
+  undefine tracker[t].youngest;
+  undefine tracker[t].waits;
+  undefine tracker[t].predecessor;
+  undefine tracker[t].write_back;
+end;
+
 procedure clear_mshr(m: mshr_t);
 begin
   mshr[m].state := MSHR_FREE;
@@ -714,12 +724,7 @@ ruleset t: tracker_t do
         undefine tracker[younger].predecessor;
       end;
     end;
-    tracker[t].state := TRK_FREE;
-    undefine tracker[t].line;
-    undefine tracker[t].youngest;
-    undefine tracker[t].waits;
-    undefine tracker[t].predecessor;
-    undefine tracker[t].write_back;
+    clear_tracker(t);
   end;
 end;
 
@@ -757,12 +762,7 @@ begin
   end;
 
   for t: tracker_t do
-    tracker[t].state := TRK_FREE;
-    undefine tracker[t].line;
-    undefine tracker[t].youngest;
-    undefine tracker[t].waits;
-    undefine tracker[t].predecessor;
-    undefine tracker[t].write_back;
+    clear_tracker(t);
     write_response[t] := false;
   end;
 
