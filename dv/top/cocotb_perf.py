@@ -58,43 +58,53 @@ async def replay_backstop(tb):
     return f"replay backstop woke entries after the measurement: {woken}" if woken else None
 
 
-@cocotb.test()
-async def read_hits(dut):
+async def warm_slice(dut):
+    """A testbench with 512 lines of slice 0 written through port 0, and its log started."""
     tb = KnTb(dut, stall_limit=20000)
     await tb.start()
-    rng = tb.rng
     lines = lines_of_slice(tb.cfg, 0, 512)
     await warm(tb, tb.ports[0], lines)
-    log = tb.start_log()
+    return tb, lines, tb.start_log()
+
+
+async def window_rate(tb, log, offer, channels):
+    """Offers a request per cycle past the window and returns the lines per cycle on `channels`."""
+    await pace(tb, offer, WINDOW + 1000)
+    await tb.drain()
+    start = log["ar"][0][0] + 500
+    return rate([t for channel in channels for t, _ in log[channel]], start, WINDOW)
+
+
+async def conclude(tb, name, value, target, message, higher=True):
+    """Records the figure, reads the replay backstop, ends the test and checks both."""
+    ok = finish_figure(tb, name, value, target, higher)
+    backstop = await replay_backstop(tb)
+    await tb.finish()
+    assert ok, message
+    assert backstop is None, backstop
+
+
+@cocotb.test()
+async def read_hits(dut):
+    tb, lines, log = await warm_slice(dut)
+    rng = tb.rng
     ports = tb.ports[:tb.cfg.num_core_ports]
-    total = WINDOW + 1000
 
     def offer(index):
         ports[index % len(ports)].read_nowait(rng.choice(lines), arid=index % 64)
 
-    await pace(tb, offer, total)
-    await tb.drain()
-    start = log["ar"][0][0] + 500
-    value = rate([t for t, _ in log["r"]], start, WINDOW)
-    ok = finish_figure(tb, "read_hit_lines_per_cycle", value, 0.95)
-    backstop = await replay_backstop(tb)
-    await tb.finish()
-    assert ok, f"read-hit throughput {value:.3f} lines per cycle, target 0.95"
-    assert backstop is None, backstop
+    value = await window_rate(tb, log, offer, ["r"])
+    await conclude(tb, "read_hit_lines_per_cycle", value, 0.95,
+                   f"read-hit throughput {value:.3f} lines per cycle, target 0.95")
 
 
 @cocotb.test()
 async def hit_mix_strobed(dut):
     """Two reads to one write, writes half full-line and half strobed, all hits."""
-    tb = KnTb(dut, stall_limit=20000)
-    await tb.start()
+    tb, lines, log = await warm_slice(dut)
     rng = tb.rng
-    lines = lines_of_slice(tb.cfg, 0, 512)
-    await warm(tb, tb.ports[0], lines)
-    log = tb.start_log()
     readers = tb.ports[:max(1, tb.cfg.num_core_ports - 1)]
     writer = tb.ports[tb.cfg.num_core_ports - 1] if tb.cfg.num_core_ports > 1 else tb.ports[0]
-    total = WINDOW + 1000
 
     def offer(index):
         if index % 3 == 2:
@@ -104,15 +114,9 @@ async def hit_mix_strobed(dut):
         else:
             readers[index % len(readers)].read_nowait(rng.choice(lines), arid=index % 64)
 
-    await pace(tb, offer, total)
-    await tb.drain()
-    start = log["ar"][0][0] + 500
-    value = rate([t for t, _ in log["r"] + log["b"]], start, WINDOW)
-    ok = finish_figure(tb, "mixed_hit_lines_per_cycle", value, 0.85)
-    backstop = await replay_backstop(tb)
-    await tb.finish()
-    assert ok, f"2:1 read-write hit throughput {value:.3f} lines per cycle, target 0.85"
-    assert backstop is None, backstop
+    value = await window_rate(tb, log, offer, ["r", "b"])
+    await conclude(tb, "mixed_hit_lines_per_cycle", value, 0.85,
+                   f"2:1 read-write hit throughput {value:.3f} lines per cycle, target 0.85")
 
 
 async def _streaming_misses(tb, dirty, hits_every=0):
@@ -142,41 +146,31 @@ async def _streaming_misses(tb, dirty, hits_every=0):
     return value
 
 
-@cocotb.test()
-async def miss_stream_clean(dut):
+async def miss_stream(dut, name, target, what, dirty, hits_every=0):
+    """One streaming-miss measurement with the memory models at 80 cycles."""
     tb = KnTb(dut, timing=Timing(read_latency=80, write_latency=80), stall_limit=20000)
     await tb.start()
-    value = await _streaming_misses(tb, dirty=False)
-    ok = finish_figure(tb, "miss_clean_lines_per_cycle", value, 0.70)
-    backstop = await replay_backstop(tb)
-    await tb.finish()
-    assert ok, f"streaming misses with clean victims {value:.3f} lines per cycle, target 0.70"
-    assert backstop is None, backstop
+    value = await _streaming_misses(tb, dirty=dirty, hits_every=hits_every)
+    await conclude(tb, name, value, target, f"{what} {value:.3f} lines per cycle, target {target:.2f}")
+
+
+@cocotb.test()
+async def miss_stream_clean(dut):
+    await miss_stream(dut, "miss_clean_lines_per_cycle", 0.70, "streaming misses with clean victims",
+                      dirty=False)
 
 
 @cocotb.test()
 async def miss_stream_clean_with_hits(dut):
     """The clean-victim miss stream with a hit to the same slice and port every fourth miss."""
-    tb = KnTb(dut, timing=Timing(read_latency=80, write_latency=80), stall_limit=20000)
-    await tb.start()
-    value = await _streaming_misses(tb, dirty=False, hits_every=4)
-    ok = finish_figure(tb, "miss_clean_with_hits_lines_per_cycle", value, 0.70)
-    backstop = await replay_backstop(tb)
-    await tb.finish()
-    assert ok, f"misses beside hits {value:.3f} lines per cycle, target 0.70"
-    assert backstop is None, backstop
+    await miss_stream(dut, "miss_clean_with_hits_lines_per_cycle", 0.70, "misses beside hits",
+                      dirty=False, hits_every=4)
 
 
 @cocotb.test()
 async def miss_stream_dirty(dut):
-    tb = KnTb(dut, timing=Timing(read_latency=80, write_latency=80), stall_limit=20000)
-    await tb.start()
-    value = await _streaming_misses(tb, dirty=True)
-    ok = finish_figure(tb, "miss_dirty_lines_per_cycle", value, 0.50)
-    backstop = await replay_backstop(tb)
-    await tb.finish()
-    assert ok, f"streaming misses with dirty victims {value:.3f} lines per cycle, target 0.50"
-    assert backstop is None, backstop
+    await miss_stream(dut, "miss_dirty_lines_per_cycle", 0.50, "streaming misses with dirty victims",
+                      dirty=True)
 
 
 @cocotb.test()
@@ -192,34 +186,23 @@ async def hit_latency(dut):
             await tb.cycles(100)
             pending = await port.read(addr, arid=slice_index)
             worst = max(worst, pending.done - pending.issued)
-    ok = finish_figure(tb, "read_hit_latency_cycles", worst, 14, higher=False)
-    backstop = await replay_backstop(tb)
-    await tb.finish()
-    assert ok, f"unloaded read-hit latency {worst} cycles, limit 14"
-    assert backstop is None, backstop
+    await conclude(tb, "read_hit_latency_cycles", worst, 14,
+                   f"unloaded read-hit latency {worst} cycles, limit 14", higher=False)
 
 
 @cocotb.test()
 async def full_line_write_stream(dut):
     """One port writing whole lines to one slice, one offered per cycle: at least half a line per cycle."""
-    tb = KnTb(dut, stall_limit=20000)
-    await tb.start()
+    tb, lines, log = await warm_slice(dut)
     rng = tb.rng
-    lines = lines_of_slice(tb.cfg, 0, 512)
-    await warm(tb, tb.ports[0], lines)
-    log = tb.start_log()
     port = tb.ports[0]
-    total = 4000
 
     def offer(index):
         port.write_line_nowait(rng.choice(lines), random_line(rng), awid=index % 64)
 
-    await pace(tb, offer, total)
+    await pace(tb, offer, 4000)
     await tb.drain()
     times = [t for t, _ in log["b"]]
     value = len(times) / (times[-1] - times[0] + 1)
-    ok = finish_figure(tb, "full_line_write_lines_per_cycle", value, 0.5)
-    backstop = await replay_backstop(tb)
-    await tb.finish()
-    assert ok, f"one-port full-line write stream {value:.3f} lines per cycle, target 0.5"
-    assert backstop is None, backstop
+    await conclude(tb, "full_line_write_lines_per_cycle", value, 0.5,
+                   f"one-port full-line write stream {value:.3f} lines per cycle, target 0.5")
