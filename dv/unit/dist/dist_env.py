@@ -30,6 +30,10 @@ WTRK_DEPTH = 64
 
 REQ_READ, REQ_WRITE, REQ_ATOMIC = 0, 1, 2
 
+# AR and AW signals besides valid: port signal, request attribute, width
+ADDRESS_FIELDS = [("id", "axi_id", ID_W), ("addr", "addr", ADDR_W), ("len", "length", 8), ("size", "size", 3),
+                  ("burst", "burst", 2), ("lock", "lock", 1), ("user", "user", USER_W)]
+
 # Packed records, most significant field first
 HDR = [
     ("kind", 2),
@@ -89,7 +93,9 @@ def check(cond, msg):
 
 
 @dataclass
-class ReadBurst:
+class _Burst:
+    """The request of a burst as the port accepted it."""
+
     port: int
     axi_id: int
     addr: int
@@ -98,6 +104,10 @@ class ReadBurst:
     burst: int
     lock: int
     user: int
+
+
+@dataclass
+class ReadBurst(_Burst):
     err: bool = False
     excl: bool = False
     lines: list = field(default_factory=list)
@@ -109,15 +119,7 @@ class ReadBurst:
 
 
 @dataclass
-class WriteBurst:
-    port: int
-    axi_id: int
-    addr: int
-    length: int
-    size: int
-    burst: int
-    lock: int
-    user: int
+class WriteBurst(_Burst):
     beats: list = field(default_factory=list)  # (data, strb)
     err: bool = False
     local_ok: bool = False
@@ -696,25 +698,14 @@ class DistEnv:
         def field_vec(items, w):
             return join(items, w)
 
-        ar = [m.ar_cur for m in ms]
-        aw = [m.aw_cur for m in ms]
+        # Address channels
+        for channel in ("ar", "aw"):
+            requests = [getattr(m, f"{channel}_cur") for m in ms]
+            getattr(dut, f"s_axi_{channel}valid_i").value = field_vec([int(x is not None) for x in requests], 1)
+            for name, attribute, bits in ADDRESS_FIELDS:
+                getattr(dut, f"s_axi_{channel}{name}_i").value = field_vec(
+                    [getattr(x, attribute) if x else 0 for x in requests], bits)
         w = [m.w_cur for m in ms]
-        dut.s_axi_arvalid_i.value = field_vec([int(x is not None) for x in ar], 1)
-        dut.s_axi_arid_i.value = field_vec([x.axi_id if x else 0 for x in ar], ID_W)
-        dut.s_axi_araddr_i.value = field_vec([x.addr if x else 0 for x in ar], ADDR_W)
-        dut.s_axi_arlen_i.value = field_vec([x.length if x else 0 for x in ar], 8)
-        dut.s_axi_arsize_i.value = field_vec([x.size if x else 0 for x in ar], 3)
-        dut.s_axi_arburst_i.value = field_vec([x.burst if x else 0 for x in ar], 2)
-        dut.s_axi_arlock_i.value = field_vec([x.lock if x else 0 for x in ar], 1)
-        dut.s_axi_aruser_i.value = field_vec([x.user if x else 0 for x in ar], USER_W)
-        dut.s_axi_awvalid_i.value = field_vec([int(x is not None) for x in aw], 1)
-        dut.s_axi_awid_i.value = field_vec([x.axi_id if x else 0 for x in aw], ID_W)
-        dut.s_axi_awaddr_i.value = field_vec([x.addr if x else 0 for x in aw], ADDR_W)
-        dut.s_axi_awlen_i.value = field_vec([x.length if x else 0 for x in aw], 8)
-        dut.s_axi_awsize_i.value = field_vec([x.size if x else 0 for x in aw], 3)
-        dut.s_axi_awburst_i.value = field_vec([x.burst if x else 0 for x in aw], 2)
-        dut.s_axi_awlock_i.value = field_vec([x.lock if x else 0 for x in aw], 1)
-        dut.s_axi_awuser_i.value = field_vec([x.user if x else 0 for x in aw], USER_W)
         dut.s_axi_wvalid_i.value = field_vec([int(x is not None) for x in w], 1)
         dut.s_axi_wdata_i.value = field_vec([x[0] if x else 0 for x in w], DATA_W)
         dut.s_axi_wstrb_i.value = field_vec([x[1] if x else 0 for x in w], STRB_W)
