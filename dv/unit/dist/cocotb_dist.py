@@ -123,15 +123,20 @@ def stream_lines(env, slice_index, count):
     return lines
 
 
+def full_rate(env, latency):
+    """Reads offered and R taken every cycle, slices answering in a fixed latency."""
+    env.ar_rate = 1.0
+    env.rready_rate = 1.0
+    env.pop_jitter = 0
+    env.latency_min = env.latency_max = latency
+
+
 async def measure_stream(dut, rsp_credits):
     env = await start(dut)
     env.rsp_credits = rsp_credits
     for model in env.slices:
         model.reset()
-    env.ar_rate = 1.0
-    env.rready_rate = 1.0
-    env.pop_jitter = 0
-    env.latency_min = env.latency_max = 10
+    full_rate(env, latency=10)
     env.in_order = True
     total = 2400
     for addr in stream_lines(env, 0, total):
@@ -170,10 +175,7 @@ async def read_stream_two_credits(dut):
 async def read_latency(dut):
     """Unloaded read: cycles the dist adds on each side of the slice."""
     env = await start(dut)
-    env.ar_rate = 1.0
-    env.rready_rate = 1.0
-    env.pop_jitter = 0
-    env.latency_min = env.latency_max = 1
+    full_rate(env, latency=1)
     for _ in range(5):
         await env.cycle_step()
     env.queue_read(0, Req(0, 0x8000, 0, 6, Burst.INCR))
@@ -204,10 +206,7 @@ async def read_stream_two_ports(dut):
     Every port must still get close to one line per cycle."""
     env = await start(dut)
     check(env.num_ports >= 2 and env.num_slices >= 2, "needs two ports and two slices")
-    env.ar_rate = 1.0
-    env.rready_rate = 1.0
-    env.pop_jitter = 0
-    env.latency_min = env.latency_max = 10
+    full_rate(env, latency=10)
     env.in_order = True
     total = 2400
     lines = [stream_lines(env, s, total // 2) for s in (0, 1)]
