@@ -44,6 +44,7 @@ ECC_EVENTS = ["data_single_read", "data_single_scrub", "data_double_read",
               "data_double_evicted", "tag_single_lookup", "tag_double_other_way",
               "tag_double_pending_way"]
 ECC_LOG_KINDS = ["data_corr", "data_uncorr", "tag_corr", "tag_uncorr", "mem_read", "mem_write"]
+MEMORY_RESPS = ["OKAY", "SLVERR", "DECERR"]
 MAINT_OPS = ["clean", "invalidate", "clean_invalidate"]
 MAINT_SCOPES = ["range", "partition", "all"]
 POWER_CHANGES = ["down", "up", "down_and_up", "unchanged"]
@@ -79,6 +80,22 @@ def burst_slices(req, slice_of):
     return len({slice_of(beat.line << LINE_SHIFT) for beat in beats})
 
 
+def _cover_point(name, bins, xf=lambda value: value):
+    """The sampling function of a cover point over one value."""
+    @CoverPoint(name, xf=xf, bins=bins)
+    def _sample(value):
+        pass
+    return _sample
+
+
+def _resp_name(resp):
+    return Resp(resp).name
+
+
+def _strobe_kind(strb):
+    return "full" if strb == FULL_STROBES else ("none" if strb == 0 else "partial")
+
+
 # Requests at the ports
 
 
@@ -106,60 +123,20 @@ def sample_request(req):
     pass
 
 
-@CoverPoint("top.read.resp", xf=lambda resp: Resp(resp).name, bins=[r.name for r in Resp])
-def sample_read_resp(resp):
-    pass
-
-
-@CoverPoint("top.write.resp", xf=lambda resp: Resp(resp).name, bins=[r.name for r in Resp])
-def sample_write_resp(resp):
-    pass
-
-
-@CoverPoint("top.memory.read_resp", xf=lambda resp: Resp(resp).name,
-            bins=["OKAY", "SLVERR", "DECERR"])
-def sample_memory_read(resp):
-    pass
-
-
-@CoverPoint("top.memory.write_resp", xf=lambda resp: Resp(resp).name,
-            bins=["OKAY", "SLVERR", "DECERR"])
-def sample_memory_write(resp):
-    pass
-
-
-@CoverPoint("top.memory.strobes", xf=lambda strb: "full" if strb == FULL_STROBES else
-            ("none" if strb == 0 else "partial"), bins=["full", "partial", "none"])
-def sample_memory_strobes(strb):
-    pass
-
-
-@CoverPoint("top.id.outstanding", xf=lambda depth: min(depth, 8), bins=list(range(1, 9)))
-def sample_same_id_depth(depth):
-    pass
+sample_read_resp = _cover_point("top.read.resp", [r.name for r in Resp], _resp_name)
+sample_write_resp = _cover_point("top.write.resp", [r.name for r in Resp], _resp_name)
+sample_memory_read = _cover_point("top.memory.read_resp", MEMORY_RESPS, _resp_name)
+sample_memory_write = _cover_point("top.memory.write_resp", MEMORY_RESPS, _resp_name)
+sample_memory_strobes = _cover_point("top.memory.strobes", ["full", "partial", "none"], _strobe_kind)
+sample_same_id_depth = _cover_point("top.id.outstanding", list(range(1, 9)), lambda depth: min(depth, 8))
 
 
 # Line requests, replays and hazards, inferred from port and memory traffic
 
-
-@CoverPoint("top.line.read_kind", xf=lambda kind: kind, bins=READ_KINDS)
-def sample_read_kind(kind):
-    pass
-
-
-@CoverPoint("top.line.write_kind", xf=lambda kind: kind, bins=WRITE_KINDS)
-def sample_write_kind(kind):
-    pass
-
-
-@CoverPoint("top.replay.condition", xf=lambda cause: cause, bins=REPLAY_CONDITIONS)
-def sample_replay(cause):
-    pass
-
-
-@CoverPoint("top.hazard.review_case", xf=lambda case: case, bins=HAZARDS)
-def sample_hazard(case):
-    pass
+sample_read_kind = _cover_point("top.line.read_kind", READ_KINDS)
+sample_write_kind = _cover_point("top.line.write_kind", WRITE_KINDS)
+sample_replay = _cover_point("top.replay.condition", REPLAY_CONDITIONS)
+sample_hazard = _cover_point("top.hazard.review_case", HAZARDS)
 
 
 # Features
@@ -173,25 +150,11 @@ def sample_atomic(op, size, outcome):
     pass
 
 
-@CoverPoint("top.atomic.malformed", xf=lambda reason: reason,
-            bins=["opcode", "length", "burst", "size", "alignment", "lock"])
-def sample_atomic_malformed(reason):
-    pass
-
-
-@CoverPoint("top.exclusive.outcome", xf=lambda outcome: outcome, bins=EXCLUSIVE_OUTCOMES)
-def sample_exclusive(outcome):
-    pass
-
-
-@CoverPoint("top.stash.outcome", xf=lambda outcome: outcome, bins=STASH_OUTCOMES)
-def sample_stash(outcome):
-    pass
-
-
-@CoverPoint("top.ecc.event", xf=lambda event: event, bins=ECC_EVENTS)
-def sample_ecc(event):
-    pass
+sample_atomic_malformed = _cover_point("top.atomic.malformed",
+                                       ["opcode", "length", "burst", "size", "alignment", "lock"])
+sample_exclusive = _cover_point("top.exclusive.outcome", EXCLUSIVE_OUTCOMES)
+sample_stash = _cover_point("top.stash.outcome", STASH_OUTCOMES)
+sample_ecc = _cover_point("top.ecc.event", ECC_EVENTS)
 
 
 @CoverPoint("top.ecc.log_kind", xf=lambda kind, scrub: ECC_LOG_KINDS[kind], bins=ECC_LOG_KINDS)
@@ -223,9 +186,7 @@ def _power_change(old, new):
     return "up" if up else "unchanged"
 
 
-@CoverPoint("top.regulator", xf=lambda state: state, bins=REGULATOR)
-def sample_regulator(state):
-    pass
+sample_regulator = _cover_point("top.regulator", REGULATOR)
 
 
 class Observer:
