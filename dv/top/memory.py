@@ -42,33 +42,50 @@ def _stamped(transaction_class, now):
     return make
 
 
-class _LatencyRead(AxiRamRead):
-    """Takes every AR at once and answers each when its latency has passed."""
+class _Delayed:
+    """Pending answers, each sent at the first falling edge on or after its cycle, earliest first."""
 
-    def _process_read_init(self, owner):
+    def _delayed_init(self, owner):
         self.owner = owner
         self.pending = []
         self._answer_cr = None
 
-    async def _process_read(self):
+    def _start_answers(self):
         if self._answer_cr is None:
             self._answer_cr = cocotb.start_soon(self._answer())
-        while True:
-            ar = await self.ar_channel.recv()
-            self.pending.append((ar.cycle + self.owner.read_delay() - SOURCE_EDGES, ar))
 
-    async def _answer(self):
+    async def _next_due(self):
         while True:
             await FallingEdge(self.clock)
             if not self.pending:
                 continue
             now = self.owner.now()
             due = [entry for entry in self.pending if entry[0] <= now]
-            if not due:
-                continue
-            entry = min(due, key=lambda e: e[0])
-            self.pending.remove(entry)
-            ar = entry[1]
+            if due:
+                entry = min(due, key=lambda e: e[0])
+                self.pending.remove(entry)
+                return entry
+
+    def _handle_reset(self, state):
+        if state and getattr(self, "_answer_cr", None) is not None:
+            self._answer_cr.kill()
+            self._answer_cr = None
+            self.pending = []
+        super()._handle_reset(state)
+
+
+class _LatencyRead(_Delayed, AxiRamRead):
+    """Takes every AR at once and answers each when its latency has passed."""
+
+    async def _process_read(self):
+        self._start_answers()
+        while True:
+            ar = await self.ar_channel.recv()
+            self.pending.append((ar.cycle + self.owner.read_delay() - SOURCE_EDGES, ar))
+
+    async def _answer(self):
+        while True:
+            ar = (await self._next_due())[1]
             addr = int(ar.araddr)
             r = self.r_channel._transaction_obj()
             r.rid = int(ar.arid)
@@ -83,25 +100,12 @@ class _LatencyRead(AxiRamRead):
             self.owner.reads += 1
             await self.r_channel.send(r)
 
-    def _handle_reset(self, state):
-        if state and getattr(self, "_answer_cr", None) is not None:
-            self._answer_cr.kill()
-            self._answer_cr = None
-            self.pending = []
-        super()._handle_reset(state)
 
-
-class _LatencyWrite(AxiRamWrite):
+class _LatencyWrite(_Delayed, AxiRamWrite):
     """Pairs AW and W in order, stores the line and answers B after the write latency."""
 
-    def _process_write_init(self, owner):
-        self.owner = owner
-        self.pending = []
-        self._answer_cr = None
-
     async def _process_write(self):
-        if self._answer_cr is None:
-            self._answer_cr = cocotb.start_soon(self._answer())
+        self._start_answers()
         while True:
             aw = await self.aw_channel.recv()
             w = await self.w_channel.recv()
@@ -114,25 +118,12 @@ class _LatencyWrite(AxiRamWrite):
 
     async def _answer(self):
         while True:
-            await FallingEdge(self.clock)
-            now = self.owner.now()
-            due = [entry for entry in self.pending if entry[0] <= now]
-            if not due:
-                continue
-            entry = min(due, key=lambda e: e[0])
-            self.pending.remove(entry)
+            entry = await self._next_due()
             b = self.b_channel._transaction_obj()
             b.bid = entry[1]
             b.bresp = AxiResp.OKAY if entry[2] is None else entry[2]
             self.owner.writes += 1
             await self.b_channel.send(b)
-
-    def _handle_reset(self, state):
-        if state and getattr(self, "_answer_cr", None) is not None:
-            self._answer_cr.kill()
-            self._answer_cr = None
-            self.pending = []
-        super()._handle_reset(state)
 
 
 class KnMemory(AxiRam):
@@ -154,9 +145,9 @@ class KnMemory(AxiRam):
         # Swap the serial AxiRam engines for the pipelined ones above, on the
         # same channel objects and backing store.
         self.read_if.__class__ = _LatencyRead
-        self.read_if._process_read_init(self)
+        self.read_if._delayed_init(self)
         self.write_if.__class__ = _LatencyWrite
-        self.write_if._process_write_init(self)
+        self.write_if._delayed_init(self)
         # The stock engines start in the constructor when the reset input reads
         # as released, and a reset input that starts low never gives the edge
         # that would stop them. Stop them here, so that only the engines above
