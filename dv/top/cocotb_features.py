@@ -256,12 +256,23 @@ async def stash_to_pending_miss_with_secondaries(dut):
 # Partitions
 
 
+async def checked_monitor(tb, slice_index, part):
+    """Reads a partition monitor and checks its occupancy against the quota model."""
+    state = await tb.regs.monitor(slice_index, part)
+    tb.quota.occupancy(slice_index, part, state["occupancy"])
+    return state
+
+
+async def set_capacity(tb, part, quota, **fields):
+    await tb.regs.set_partition(part, capacity=quota, **fields)
+    tb.quota.set_quota(part, quota)
+
+
 async def _sample_occupancy(tb, slices, partitions, stop):
     while not stop():
         for slice_index in slices:
             for part in partitions:
-                state = await tb.regs.monitor(slice_index, part)
-                tb.quota.occupancy(slice_index, part, state["occupancy"])
+                await checked_monitor(tb, slice_index, part)
         await tb.cycles(50)
 
 
@@ -271,8 +282,7 @@ async def partition_quota_and_counters(dut):
     await tb.start()
     part = 12
     attributes = user(partition=part)
-    await tb.regs.set_partition(part, capacity=24)
-    tb.quota.set_quota(part, 24)
+    await set_capacity(tb, part, 24)
     done = []
     sampler = cocotb.start_soon(_sample_occupancy(tb, [0], [part], lambda: done))
     lines = lines_of_slice(tb.cfg, 0, 200, start=0x1A_0000_0000)
@@ -281,8 +291,7 @@ async def partition_quota_and_counters(dut):
     for item in pending:
         await item.wait()
     # Lower the quota under traffic, then back-to-back misses at the quota
-    await tb.regs.set_partition(part, capacity=8)
-    tb.quota.set_quota(part, 8)
+    await set_capacity(tb, part, 8)
     pending = [tb.ports[0].read_nowait(addr, arid=i % 8, user=attributes)
                for i, addr in enumerate(lines_of_slice(tb.cfg, 0, 100, start=0x1B_0000_0000))]
     for item in pending:
@@ -290,8 +299,7 @@ async def partition_quota_and_counters(dut):
     done.append(True)
     await sampler
     await tb.drain()
-    state = await tb.regs.monitor(0, part)
-    tb.quota.occupancy(0, part, state["occupancy"])
+    state = await checked_monitor(tb, 0, part)
     tb.quota.counters(0, part, state["hits"], state["misses"])
     # Only this partition reached slice 0, so its byte counter covers the whole memory port
     checker = tb.mem_checkers[0]
@@ -307,8 +315,7 @@ async def quota_back_to_back(dut):
     await tb.start()
     part = 13
     quota = 16
-    await tb.regs.set_partition(part, capacity=quota)
-    tb.quota.set_quota(part, quota)
+    await set_capacity(tb, part, quota)
     attributes = user(partition=part)
     for round_index in range(4):
         lines = lines_of_slice(tb.cfg, 0, 64, start=0x1A_8000_0000 + round_index * 0x100_0000)
@@ -316,8 +323,7 @@ async def quota_back_to_back(dut):
                    for i, addr in enumerate(lines)]
         for item in pending:
             await item.wait()
-        state = await tb.regs.monitor(0, part)
-        tb.quota.occupancy(0, part, state["occupancy"])
+        state = await checked_monitor(tb, 0, part)
         assert state["occupancy"] <= quota
     await tb.finish()
 
@@ -335,12 +341,10 @@ async def quota_shrink_mask_move(dut):
         lines += same_set(tb.cfg, 0, set_index, 12, start_tag=0x3000 + set_index * 64)
     for addr in lines:
         await tb.ports[0].write_line(addr, random_line(tb.rng), user=attributes)
-    state = await tb.regs.monitor(0, part)
-    tb.quota.occupancy(0, part, state["occupancy"])
+    state = await checked_monitor(tb, 0, part)
     assert state["occupancy"] == len(lines)
     quota = 4 * sets
-    await tb.regs.set_partition(part, capacity=quota, mask=0xF000)
-    tb.quota.set_quota(part, quota)
+    await set_capacity(tb, part, quota, mask=0xF000)
     for round_index in range(3):
         fresh = []
         for set_index in range(sets):
@@ -348,8 +352,7 @@ async def quota_shrink_mask_move(dut):
                               + set_index * 64)
         for addr in fresh:
             await tb.ports[1 % tb.cfg.num_ports].read(addr, user=attributes)
-            state = await tb.regs.monitor(0, part)
-            tb.quota.occupancy(0, part, state["occupancy"])
+            state = await checked_monitor(tb, 0, part)
     assert state["occupancy"] <= quota, f"occupancy {state['occupancy']} above the lowered quota"
     await tb.finish()
 
@@ -373,8 +376,9 @@ async def regulated_misses_beside_hits(tb, slow, fast, rate_value, burst, hit_li
                                        hit_base, miss_base, cycles):
     """Port 0 streams misses of a regulated partition while port 1 reads hits of another.
 
-    Returns the misses committed, the cycles measured, the hits served to port 1 in
-    that window and the outstanding requests.
+    Checks the misses committed against the regulator's bound and returns them, the
+    cycles measured, the hits served to port 1 in that window and the outstanding
+    requests.
     """
     regs = tb.regs
     await regs.write_fields("PART_REGULATOR", slow, rate=rate_value, burst=burst, enable=1)
@@ -395,6 +399,8 @@ async def regulated_misses_beside_hits(tb, slow, fast, rate_value, burst, hit_li
     after = await regs.monitor(0, slow)
     elapsed = tb.now() - start
     committed = after["misses"] - before["misses"]
+    bound = burst + rate_value * elapsed / 256 + 16
+    assert committed <= bound, f"{committed} misses committed, regulator bound {bound:.0f}"
     served = len([t for t, p in log["r"] if p == 1 and start <= t < start + cycles])
     return committed, elapsed, served, pending + reads
 
@@ -409,8 +415,6 @@ async def regulator_isolation(dut):
     cycles = 4000
     committed, elapsed, served, outstanding = await regulated_misses_beside_hits(
         tb, slow, fast, rate_value, burst, 64, 400, 0x1C_0000_0000, 0x1D_0000_0000, cycles)
-    bound = burst + rate_value * elapsed / 256 + 16
-    assert committed <= bound, f"{committed} misses committed, regulator bound {bound:.0f}"
     assert served >= 0.9 * cycles / 2, "hits of the other partition were held up"
     for item in outstanding:
         await item.wait()
@@ -726,8 +730,6 @@ async def regulator_throttles_beside_hits(dut):
     cycles = 2000
     committed, elapsed, served, outstanding = await regulated_misses_beside_hits(
         tb, slow, fast, rate_value, burst, 32, miss_lines, 0x30_0000_0000, 0x31_0000_0000, cycles)
-    bound = burst + rate_value * elapsed / 256 + 16
-    assert committed <= bound, f"{committed} misses committed, regulator bound {bound:.0f}"
     dut._log.info(f"{committed} of {miss_lines} misses committed in {elapsed} cycles, "
                   f"{served} hits of the other partition")
     # The regulator was the limit when it used up its tokens with misses still waiting
