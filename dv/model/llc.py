@@ -49,7 +49,9 @@ def granule_mask(granule):
 
 
 @dataclass(eq=False)
-class ReadTxn:
+class _Txn:
+    """What a read and a write burst have in common."""
+
     port: int
     axid: int
     req: Request
@@ -57,11 +59,6 @@ class ReadTxn:
     beats: list
     error: str = None
     exclusive: bool = False
-    monitor: object = None
-    next_beat: int = 0
-    responses: list = field(default_factory=list)
-    piece_of_beat: list = field(default_factory=list)
-    piece_image: dict = field(default_factory=dict)
 
     @property
     def user(self):
@@ -69,24 +66,22 @@ class ReadTxn:
 
 
 @dataclass(eq=False)
-class WriteTxn:
-    port: int
-    axid: int
-    req: Request
-    issue: int
-    beats: list
-    error: str = None
-    exclusive: bool = False
+class ReadTxn(_Txn):
+    monitor: object = None
+    next_beat: int = 0
+    responses: list = field(default_factory=list)
+    piece_of_beat: list = field(default_factory=list)
+    piece_image: dict = field(default_factory=dict)
+
+
+@dataclass(eq=False)
+class WriteTxn(_Txn):
     op: int = 0
     seq: int = 0
     wbeats: list = field(default_factory=list)
     pieces: list = field(default_factory=list)
     data_time: int = None
     complete: int = None
-
-    @property
-    def user(self):
-        return User.decode(self.req.user)
 
 
 @dataclass(eq=False)
@@ -239,6 +234,15 @@ class LlcModel:
         self.ports[port].reads.setdefault(axid, deque()).append(txn)
         return txn
 
+    def _fill_options(self, line, time):
+        """A line with an injected read error answers with it, or OKAY while the line could be cached."""
+        if line not in self.read_errors:
+            return {Resp.OKAY}
+        options = {self.read_errors[line]}
+        if self.could_be_cached(line, time):
+            options.add(Resp.OKAY)
+        return options
+
     def _read_options(self, txn, beat, time):
         if txn.error:
             return {Resp.SLVERR}
@@ -246,12 +250,8 @@ class LlcModel:
         options = set()
         if self.poison.get(line):
             options.add(Resp.SLVERR)
-        elif line in self.read_errors:
-            options.add(self.read_errors[line])
-            if self.could_be_cached(line, time):
-                options.add(Resp.OKAY)
         else:
-            options.add(Resp.OKAY)
+            options |= self._fill_options(line, time)
         if txn.exclusive and Resp.OKAY in options:
             options.discard(Resp.OKAY)
             options.add(Resp.EXOKAY)
@@ -535,12 +535,8 @@ class LlcModel:
             options.add(Resp.SLVERR)
         if any(mask & granule_mask(g) for g in poisoned):
             options.add(Resp.SLVERR)
-        elif line in self.read_errors:
-            options.add(self.read_errors[line])
-            if self.could_be_cached(line, time):
-                options.add(Resp.OKAY)
         else:
-            options.add(Resp.OKAY)
+            options |= self._fill_options(line, time)
         if resp not in options:
             raise ModelError(f"{what}: atomic BRESP {resp.name}, allowed {sorted(o.name for o in options)}")
         self.store.complete(record, time)
