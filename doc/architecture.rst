@@ -132,9 +132,13 @@ The pipeline never stalls for a hazard. The operation is replayed instead. It le
 
 A queue entry is ready when it has been woken and no older entry for its line is in the queue. The queue never compares ages. When an entry is pushed, it records in two matrices which of the other entries are older and which of those have its line. A new operation is younger than every entry, because every entry was picked before it. A replayed operation keeps its slot from the pick until T4, where it either commits and frees the slot or goes back into the same slot with its matrix rows unchanged, so it stays ahead of the younger operations to its line however long it waits. While it is in the pipe its slot still holds back the younger entries of its line, and the T2 lookup of rule 2 counts it, so a new operation to its line that is picked shortly before or after it replays. For example, a read that waits 2,100 picks behind a full secondary list still commits before a write to its line that was picked after them. Without the kept slot, a second replay put the older operation at the tail behind a younger one that could then commit first.
 
+The pick has an age limit. An entry keeps its age through every replay, and an older entry that is pushed back and woken in its push cycle is ready again five cycles after its pick. Five such entries could take every pick and keep a younger woken entry waiting for as long as they replay. To avoid this, each slot counts the pops of other entries while its entry is ready, and the count restarts when the entry is popped or stops being ready. At 16 passes the entry is starved, and while any entry is starved only the starved entries are offered, oldest first. Only ready entries are ever offered, so line order is kept as before. The starved flags and their OR are flops, written from the readiness that each entry will have in the next cycle. A starved entry is therefore always ready, the pick is never empty while an entry is ready, and the pick path gains only a mask in front of the oldest-ready logic.
+
+This gives the pick bound. A ready entry is passed over at most 16 times before it is starved, and after that only older starved entries go ahead of it. Each of them goes ahead at most once, because an entry popped in that time needs 16 new passes to be starved again and the other older entries can give it at most six. With eight slots, a ready entry is passed over at most 16 + 7 = 23 times and leaves with the 24th pop after it became ready. Every cycle in which an entry is ready has an offer, so in cycles the wait is those 24 pops plus the offers that ingress leaves untaken. Ingress takes a ready replay ahead of every source except an empty slot that ``kn_data`` asks for and an invalidation that has waited two cycles (see Ingress). No bound is stated on how many slots in a row the empty-slot requests take, so the queue bounds the pops and not the cycles. For example, with ingress taking every offer, a woken entry behind five older entries that replay and wake at once leaves within 24 cycles.
+
 The replay causes are a full MSHR table, a full secondary list, an MSHR whose fill merge has already closed its list, a write to a line whose no-allocate MSHR has no reserved memory write, full write-back or write-tracking tables, a full response FIFO, a line with a read-modify-write in flight in the data unit, a victim way whose row is locked by a read-modify-write, a line with a tracked memory write that it must wait for, an exclusive access to a pending line (it waits for the line's MSHR to retire), a lookup that found tag errors while the error event FIFO has no free entry for its record, an operation that would update an exclusive monitor, or an exclusive write, whose T2 monitor compares were taken by a deferred monitor update, and an exclusive read or write whose pair has a deferred monitor set pending, and a lookup that leaves an uncorrectable way for a later pass (see ECC). The error FIFO wait and the repair passes wake at once (the repair replay carries the cause code of the error FIFO wait), and the two monitor waits wake at the next MSHR retirement. RMW-locked ways stay victim candidates, and the miss replays only when the choice lands on a locked one. A set whose candidates are all pending is no replay cause, because that miss is served without allocation.
 
-A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. The exceptions are a pass that leaves a pending way for later, which invalidates nothing, and a pass that leaves a lost way for later, which invalidates only the lowest lost way (see ECC). Waits for an MSHR, a write-back entry or a tracking entry are levels taken from the free counts that the tables give the T2 lookup. An MSHR whose fill is accepted good counts as free from that moment, so a miss waiting for one arrives in T4 about when the entry retires. The queue counts these filled entries itself, from the fill (with its response) until the merge of the entry ends good. The free count that T3 reads takes a good merge into account in the cycle of the merge, so the queue drops the entry from its own count in that same cycle, and each entry counts once. An entry whose fill failed counts only from its retirement, through the free count, because it is freed only after its invalidation has been picked and committed. A waiter is woken while the free entries of its resource outnumber the older waiters for it, queued or in the pipe, so a single free entry wakes only the oldest waiter, which rule 4 reserves it for. The queue names that waiter by its slot, from the order matrix over the queued slots and the slots in flight from the pick to T4, and T3 compares the slot of a replayed operation with it. The T3 order corrections take the order of two operations from the same matrix, with no age compare. A replayed operation was first picked at least five cycles before it re-enters, so it is older than every new operation in the pipe with it, new operations are in pick order, and two replayed ones are in the order of the matrix. An age compare modulo 4,096 would go wrong after a wait of more than 2,047 picks: a miss that waited that long for the only free MSHR would find it reserved for a younger waiter, replay, be woken again as the oldest, and never commit. The level is registered and reaches the pick one cycle after the count changes. A full response FIFO is a level as well. Its waiter is woken while the count of the kind it needs (a line for a read, an acknowledgement for a write or an atomic) is positive and no merge holds the FIFO, whatever the older waiters. The counts shown to T3 are capped by the bank queues of ``kn_data``, so they can rise when another bank's queue drains and no entry is freed. The line and set causes (a full or closed secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock) are woken by their events, and a full response FIFO by its freeing event too. A push takes the events of its own cycle and of the two before it, which covers everything since the T2 lookup that chose the cause, so an event cannot slip between the lookup and the queue. The bound checker ``kn_replay_q_chk`` asserts that no entry stays queued for more than 32 cycles while its resource has more free entries than it has older waiters. An event that falls outside that window would still leave its entry waiting forever, so every queued entry has a backstop of 1,024 cycles. A counter per slot counts the cycles since the push in which the entry is neither woken by an event nor up on its level, and when it reaches 1,024 the entry is woken as if its event had come. It replays, and if its cause is still there it goes back into its slot with a new count. The figure is more than ten times the 91-cycle MSHR reuse budget of the miss targets, so it is well above the waits that their traffic needs, and a missed event costs a replay instead of a hang. A wait that is legitimately longer, such as a secondary list waiting for a memory that takes several thousand cycles, replays once every 1,024 cycles. The slice counts backstop wakes for MON_REPLAY_BACKSTOP, and ``kn_replay_q_chk`` asserts that an entry spends at most 1,024 + 32 cycles queued, not counting the cycles in which an older entry of its line holds it back. When the operation in T4 replays and so overturns the tag state that the operation in T3 decided on, the T3 operation replays too if it is in the same set, with an order compare so that the two cannot replay each other forever.
+A replayed operation still commits its tag ECC corrections, the invalidation of a way lost to an uncorrectable error and the repair of a pending way. The exceptions are a pass that leaves a pending way for later, which invalidates nothing, and a pass that leaves a lost way for later, which invalidates only the lowest lost way (see ECC). Waits for an MSHR, a write-back entry or a tracking entry are levels taken from the free counts that the tables give the T2 lookup. An MSHR whose fill is accepted good counts as free from that moment, so a miss waiting for one arrives in T4 about when the entry retires. The queue counts these filled entries itself, from the fill (with its response) until the merge of the entry ends good. The free count that T3 reads takes a good merge into account in the cycle of the merge, so the queue drops the entry from its own count in that same cycle, and each entry counts once. An entry whose fill failed counts only from its retirement, through the free count, because it is freed only after its invalidation has been picked and committed. A waiter is woken while the free entries of its resource outnumber the older waiters for it, queued or in the pipe, so a single free entry wakes only the oldest waiter, which rule 4 reserves it for. The queue names that waiter by its slot, from the order matrix over the queued slots and the slots in flight from the pick to T4, and T3 compares the slot of a replayed operation with it. The T3 order corrections take the order of two operations from the same matrix, with no age compare. A replayed operation was first picked at least five cycles before it re-enters, so it is older than every new operation in the pipe with it, new operations are in pick order, and two replayed ones are in the order of the matrix. An age compare modulo 4,096 would go wrong after a wait of more than 2,047 picks: a miss that waited that long for the only free MSHR would find it reserved for a younger waiter, replay, be woken again as the oldest, and never commit. The level is registered and reaches the pick one cycle after the count changes. A full response FIFO is a level as well. Its waiter is woken while the count of the kind it needs (a line for a read, an acknowledgement for a write or an atomic) is positive and no merge holds the FIFO, whatever the older waiters. The counts shown to T3 are capped by the bank queues of ``kn_data``, so they can rise when another bank's queue drains and no entry is freed. The line and set causes (a full or closed secondary list, a no-allocate MSHR, a pending set, a tracked line, an RMW lock) are woken by their events, and a full response FIFO by its freeing event too. A push takes the events of its own cycle and of the two before it, which covers everything since the T2 lookup that chose the cause, so an event cannot slip between the lookup and the queue. The bound checker ``kn_replay_q_chk`` asserts that no entry stays queued for more than 32 cycles while its resource has more free entries than it has older waiters. An event that falls outside that window would still leave its entry waiting forever, so every queued entry has a backstop of 1,024 cycles. A counter per slot counts the cycles since the push in which the entry is neither woken by an event nor up on its level, and when it reaches 1,024 the entry is woken as if its event had come. It replays, and if its cause is still there it goes back into its slot with a new count. The figure is more than ten times the 91-cycle MSHR reuse budget of the miss targets, so it is well above the waits that their traffic needs, and a missed event costs a replay instead of a hang. A wait that is legitimately longer, such as a secondary list waiting for a memory that takes several thousand cycles, replays once every 1,024 cycles. The slice counts backstop wakes for MON_REPLAY_BACKSTOP, and ``kn_replay_q_chk`` asserts that an entry spends at most 1,024 + 32 cycles queued, not counting the cycles in which an older entry of its line holds it back. In both assertions the 32 cycles hold the 24 pops of the pick bound and the cycle of the registered level, and leave seven cycles for offers that ingress leaves untaken, which the queue cannot bound. The checker also asserts the pick bound itself, counted in passes. When the operation in T4 replays and so overturns the tag state that the operation in T3 decided on, the T3 operation replays too if it is in the same set, with an order compare so that the two cannot replay each other forever.
 
 The invalidation that an MSHR sends after a fill error carries the MSHR index. It is exempt from rules 1 to 3 and from the pending check on its own line, because the operations replayed on that line are waiting for the very MSHR that waits for it.
 

@@ -7,6 +7,8 @@ module kn_replay_q_chk
     // Cycles from a wake to the pop, other ready entries and empty slots
     // included
     parameter int unsigned WAKE_BOUND = 32,
+    // Pops of other entries that a ready entry sees before it is starved
+    parameter int unsigned STARVE_PASSES = 16,
     // Cycles a queued entry may go without a wake before it is woken anyway
     parameter int unsigned BACKSTOP = 1024,
     localparam int unsigned Depth = KN_REPLAY_DEPTH,
@@ -85,6 +87,14 @@ module kn_replay_q_chk
     end
     return found;
   endfunction
+
+  // Readiness and starved flags of the queue, read by name because the bind
+  // carries only the ports and the slot state
+  logic [Depth-1:0] ready;
+  logic [Depth-1:0] starved;
+
+  assign ready   = kn_replay_q.ready;
+  assign starved = kn_replay_q.starved_q;
 
   int selected;
   int flight_t2;
@@ -259,16 +269,19 @@ module kn_replay_q_chk
   // The part of the backstop bound that the queue gives by itself, as the
   // formal harness proves it: from its push, an entry spends at most
   // BACKSTOP cycles queued in which it is neither offered, held back by an
-  // older entry of its line, nor passed over for an older entry that is
-  // offered. The pick allowance on top of it rests on the older entries and
-  // on ingress, which the queue does not bound.
+  // older entry of its line, nor passed over for an older or a starved entry
+  // that is offered. The pick allowance on top of it is the pick bound below
+  // plus the offers that ingress leaves untaken, which the queue does not
+  // bound.
   logic [Depth-1:0] skipped;
   int skipped_q[Depth];
 
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
       skipped[slot] = !older_same_line(slot) && !(out_valid_o && select[slot]);
-      if (out_valid_o && (seq_q[selected] < seq_q[slot])) skipped[slot] = 1'b0;
+      if (out_valid_o && ((seq_q[selected] < seq_q[slot]) || starved[selected])) begin
+        skipped[slot] = 1'b0;
+      end
     end
   end
 
@@ -305,6 +318,42 @@ module kn_replay_q_chk
           slot,
           queued_wait_q[slot],
           BACKSTOP
+      );
+  end
+
+  // Pick bound. A ready entry is passed over by at most STARVE_PASSES pops
+  // before it is starved and then by at most one pop of each older entry.
+  localparam int unsigned PickBound = STARVE_PASSES + Depth - 1;
+
+  int passed_q[Depth];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < Depth; slot++) passed_q[slot] <= 0;
+    end else begin
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (!ready[slot] || (pop_i && select[slot])) begin
+          passed_q[slot] <= 0;
+        end else if (pop_i && out_valid_o) begin
+          passed_q[slot] <= passed_q[slot] + 1;
+        end
+      end
+    end
+  end
+
+  a_starved_ready :
+  assert property ((starved & ~ready) == '0)
+  else $error("replay slot starved while not ready");
+
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_pick
+    a_pick_bounded :
+    assert property (passed_q[slot] <= PickBound)
+    else
+      $error(
+          "ready replay slot %0d passed over %0d times, over the bound of %0d",
+          slot,
+          passed_q[slot],
+          PickBound
       );
   end
 

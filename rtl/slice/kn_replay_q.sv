@@ -7,13 +7,17 @@
 // one keeps its row. Waits for an MSHR, a write-back or a tracking entry and
 // for response FIFO space are levels taken from the free counts; the line and
 // set causes are events. An entry that no wake reaches for BACKSTOP cycles is
-// woken anyway, so a missed event costs a replay and never a hang.
+// woken anyway, so a missed event costs a replay and never a hang. A ready
+// entry that has been passed over STARVE_PASSES times is starved, and while
+// any entry is starved only starved entries are offered, oldest first, so
+// older entries that replay again and again cannot hold a younger one back.
 module kn_replay_q
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
 #(
     parameter int unsigned NUM_SETS = KN_NUM_SETS,
     parameter int unsigned BACKSTOP = 1024,
+    parameter int unsigned STARVE_PASSES = 16,
     localparam int unsigned SET_W = $clog2(NUM_SETS),
     localparam int unsigned CountW = $clog2(KN_REPLAY_DEPTH + 1),
     localparam int unsigned RspCntW = $clog2(KN_RSP_FIFO_DEPTH) + 1
@@ -86,6 +90,7 @@ module kn_replay_q
   localparam int unsigned RankW = $clog2(Depth);
   localparam int unsigned AvailW = KN_MSHR_W + 2;
   localparam int unsigned BackstopW = $clog2(BACKSTOP);
+  localparam int unsigned PassW = $clog2(STARVE_PASSES + 1);
 
   typedef enum logic [1:0] {
     SlotFree   = 2'd0,
@@ -319,18 +324,36 @@ module kn_replay_q
 
   assign backstop_count_o = backstop_count_q;
 
-  // Selection: woken, not behind an older entry of its line, oldest
+  // Event wakes of queued entries
+  logic [Depth-1:0] wake_now;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      wake_now[slot] = wakes(events_now, entry_q[slot].cause, entry_q[slot].op.line) ||
+          backstop_wake[slot];
+    end
+  end
+
+  // Selection: woken, not behind an older entry of its line, starved first,
+  // oldest
   logic [Depth-1:0] ready;
+  logic [Depth-1:0] pick_mask;
+  logic [Depth-1:0] candidate;
   logic [Depth-1:0] oldest_ready;
   logic [Depth-1:0] select;
+  logic [Depth-1:0] starved_q;
+  logic starved_any_q;
+
+  assign pick_mask = starved_any_q ? starved_q : '1;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       ready[slot] = queued[slot] && (seen_q[slot] || level_q[slot])
           && ((blocker_q[slot] & valid_q) == '0);
     end
+    candidate = ready & pick_mask;
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      oldest_ready[slot] = ready[slot] && ((older_q[slot] & ready) == '0);
+      oldest_ready[slot] = candidate[slot] && ((older_q[slot] & candidate) == '0);
     end
   end
 
@@ -373,6 +396,47 @@ module kn_replay_q
 
   assign pop_slot = (pop_i && out_valid_o) ? select : '0;
 
+  // Age limit. A ready entry counts the pops of other entries, and the count
+  // restarts when it is popped or not ready. At STARVE_PASSES it is starved.
+  // The flag is written from the readiness of the next cycle, so a starved
+  // entry is always ready and the masked pick is never empty while one is
+  // ready. A counting entry has no older entry of its line left, and none
+  // can come, so only its wake decides that readiness. Older entries go first
+  // among the starved ones too, and an entry popped while another is starved
+  // needs STARVE_PASSES new passes, more than the other entries can give it,
+  // before it can go ahead again.
+  logic [Depth-1:0][PassW-1:0] passes_q;
+  logic [Depth-1:0][PassW-1:0] passes_next;
+  logic [Depth-1:0] passed_over;
+  logic [Depth-1:0] starved_next;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Depth; slot++) begin
+      passed_over[slot] = ready[slot] && (pop_slot != '0) && !pop_slot[slot];
+      if (!ready[slot] || pop_slot[slot]) begin
+        passes_next[slot] = '0;
+      end else if (passed_over[slot] && (passes_q[slot] != PassW'(STARVE_PASSES))) begin
+        passes_next[slot] = passes_q[slot] + 1'b1;
+      end else begin
+        passes_next[slot] = passes_q[slot];
+      end
+      starved_next[slot] = (passes_next[slot] == PassW'(STARVE_PASSES))
+          && (seen_q[slot] || wake_now[slot] || level_up[slot]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passes_q      <= '0;
+      starved_q     <= '0;
+      starved_any_q <= 1'b0;
+    end else begin
+      passes_q      <= passes_next;
+      starved_q     <= starved_next;
+      starved_any_q <= starved_next != '0;
+    end
+  end
+
   for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -392,8 +456,7 @@ module kn_replay_q
       end else if (pushed[slot]) begin
         seen_q[slot] <= push_seen;
       end else if (queued[slot] && !seen_q[slot]) begin
-        seen_q[slot] <= wakes(events_now, entry_q[slot].cause, entry_q[slot].op.line) ||
-            backstop_wake[slot];
+        seen_q[slot] <= wake_now[slot];
       end
     end
 

@@ -25,3 +25,12 @@ def test_replay_q(testcase):
         testcase=testcase,
         extra_env={"KN_NUM_SETS": str(NUM_SETS)},
     )
+
+
+PICK_SOURCES = (kn_sim.COMMON + ["rtl/slice/kn_tagpipe_pkg.sv", "rtl/slice/kn_replay_q.sv",
+                                 "rtl/checkers/kn_replay_q_chk.sv", "rtl/checkers/kn_replay_q_binds.sv",
+                                 "dv/unit/tagpipe/kn_replay_q_tb.sv"])
+
+
+def test_replay_pick():
+    kn_sim.run("kn_replay_q_tb", PICK_SOURCES, "cocotb_replay_pick", testcase="woken_entry_not_starved")
