@@ -3,13 +3,14 @@
 // The harness plays T4, which pushes new and replayed operations, ingress,
 // which pops what the queue offers, and the tables and units that send the
 // free counts and wake events, all free within the replay rules. KN_BACKSTOP
-// selects the property, KN_INVARIANTS adds the invariants that its induction
-// needs, and KN_COVER the cover points.
+// and KN_PICK select the properties, KN_INVARIANTS and KN_PICK_INVARIANTS add
+// the invariants that their induction needs, and KN_COVER the cover points.
 module kn_replay_q_formal
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
 #(
-    parameter int unsigned BACKSTOP = 1024
+    parameter int unsigned BACKSTOP = 1024,
+    parameter int unsigned STARVE_PASSES = 16
 ) (
     input logic clk_i,
 
@@ -58,6 +59,10 @@ module kn_replay_q_formal
   kn_replay_q #(
       .NUM_SETS(2),
       .BACKSTOP(BACKSTOP)
+`ifdef KN_PICK_INVARIANTS
+      ,
+      .STARVE_PASSES(STARVE_PASSES)
+`endif
   ) u_queue (
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
@@ -139,7 +144,7 @@ module kn_replay_q_formal
   endfunction
 
   // An operation is held back by an older operation of its line, or passed
-  // over for an older operation that the queue offers
+  // over for an older or a starved operation that the queue offers
   logic [Depth-1:0] held;
   logic [Depth-1:0] passed;
 
@@ -149,7 +154,7 @@ module kn_replay_q_formal
       for (int other = 0; other < Depth; other++) begin
         if (valid[other] && older_q[slot][other] && same_line(slot, other)) held[slot] = 1'b1;
       end
-      passed[slot] = out_valid && older_q[slot][pick_slot];
+      passed[slot] = out_valid && (older_q[slot][pick_slot] || u_queue.starved_q[pick_slot]);
     end
   end
 
@@ -203,6 +208,91 @@ module kn_replay_q_formal
   end
 `endif
 
+
+`ifdef KN_PICK
+  // Pick bound. A woken operation that no older operation of its line holds
+  // back is ready, and it counts the pops of other operations until it is
+  // popped or stops being ready. It is passed over at most STARVE_PASSES
+  // times before it is starved and then at most once by each older
+  // operation.
+  localparam int unsigned PickBound = STARVE_PASSES + Depth - 1;
+
+  logic [Depth-1:0] ready;
+  logic [Depth-1:0] popped;
+  logic [Depth-1:0] pick_passed;
+  logic [4:0] passed_q[Depth];
+
+  assign popped = pop_i ? offered : '0;
+
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      ready[slot] = queued[slot] && (u_queue.seen_q[slot] || u_queue.level_q[slot]) && !held[slot];
+      pick_passed[slot] = ready[slot] && (popped != '0) && !popped[slot];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (!rst_n || !ready[slot] || popped[slot]) begin
+        passed_q[slot] <= '0;
+      end else if (pick_passed[slot] && passed_q[slot] != '1) begin
+        passed_q[slot] <= passed_q[slot] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int slot = 0; slot < Depth; slot++) begin
+        assert (32'(passed_q[slot]) <= PickBound);
+      end
+    end
+  end
+`endif
+
+`ifdef KN_PICK_INVARIANTS
+  // The pass count of the queue is the property's count cut at
+  // STARVE_PASSES, and the starved flags are the ready slots at that count.
+  // Once a slot is starved, each pass pops an older starved slot, which is
+  // recorded. A recorded slot that is still older has been passed over at
+  // most as often as the starved slot since, so it cannot be starved again
+  // while the starved slot waits, and the record counts distinct slots.
+  logic [Depth-1:0][Depth-1:0] passers_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (!rst_n || !ready[slot] || popped[slot]) begin
+        passers_q[slot] <= '0;
+      end else if (pick_passed[slot] && u_queue.starved_q[slot]) begin
+        passers_q[slot] <= passers_q[slot] | popped;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int slot = 0; slot < Depth; slot++) begin
+        assert (ready[slot] == u_queue.ready[slot]);
+        assert (u_queue.passes_q[slot] == ((32'(passed_q[slot]) < STARVE_PASSES) ?
+            passed_q[slot] : 5'(STARVE_PASSES)));
+        assert (u_queue.starved_q[slot] == (ready[slot]
+            && (32'(u_queue.passes_q[slot]) == STARVE_PASSES)));
+        assert (!passers_q[slot][slot]);
+        if (32'(passed_q[slot]) < STARVE_PASSES) begin
+          assert (passers_q[slot] == '0);
+        end else begin
+          assert (32'(passed_q[slot]) == STARVE_PASSES + 32'($countones(passers_q[slot])));
+        end
+        for (int other = 0; other < Depth; other++) begin
+          if (passers_q[slot][other] && valid[other] && older_q[slot][other]) begin
+            assert (32'(u_queue.passes_q[other]) + STARVE_PASSES <= 32'(passed_q[slot]));
+          end
+        end
+      end
+    end
+  end
+`endif
+
 `ifdef KN_COVER
   // An operation is offered after the full count, the backstop wakes an
   // operation with an older one in the queue, and it fires twice
@@ -248,7 +338,8 @@ module kn_replay_q_formal
   // Each slot on its way back to T4 is in flight and in one stage only. The
   // order is a strict total order of the live slots and agrees with the
   // queue's own
-  // matrices, the lines agree with the stored operations, the backstop
+  // matrices, the lines agree with the stored operations, the starved flags
+  // are ready slots and their OR is the registered one, the backstop
   // counter of an operation that is not woken stays below its limit, and
   // such an operation has been skipped at most as often as its backstop
   // counter has counted.
@@ -257,6 +348,8 @@ module kn_replay_q_formal
   always_comb begin
     line_blocker = 1'b0;
     if (rst_n) begin
+      assert (u_queue.starved_any_q == (u_queue.starved_q != '0));
+      assert ((u_queue.starved_q & ~u_queue.ready) == '0);
       for (int stage = 0; stage < 4; stage++) begin
         if (u_queue.flight_valid_q[stage]) begin
           assert (u_queue.state_q[u_queue.flight_slot_q[stage]] == SlotFlight);
@@ -268,11 +361,13 @@ module kn_replay_q_formal
         end
       end
       for (int slot = 0; slot < Depth; slot++) begin
+`ifdef KN_BACKSTOP
         assert (32'(skipped_q[slot]) <= BACKSTOP);
         if (queued[slot] && !u_queue.seen_q[slot]) begin
           assert (32'(u_queue.unwoken_q[slot]) < BACKSTOP);
           assert (32'(skipped_q[slot]) <= 32'(u_queue.unwoken_q[slot]));
         end
+`endif
         if (valid[slot]) begin
           assert (!older_q[slot][slot]);
           assert (by_line_q[slot] == kn_op_by_line(u_queue.entry_q[slot].op));

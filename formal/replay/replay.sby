@@ -1,8 +1,9 @@
 # kn_replay_q at its own size (8 slots).
 # backstop: from its push, an operation is queued for at most BACKSTOP
 # (1,024) cycles in which it is neither offered to ingress, held back by an
-# older operation of its line, nor passed over for an older operation that
-# is offered; unbounded (1-induction over the invariants of the harness).
+# older operation of its line, nor passed over for an older or a starved
+# operation that is offered; unbounded (1-induction over the invariants of
+# the harness).
 # cover: at a backstop of 4, an operation is offered after the full count,
 # also with an older operation in the queue, the backstop wakes an operation
 # that is not the oldest, and it fires twice.
