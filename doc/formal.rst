@@ -2,14 +2,14 @@
 Knighton-LLC formal proofs
 ==========================
 
-We prove with SymbiYosys the properties that simulation finds hardest to break: that a line has at most one MSHR, that memory reads and writes of one line keep their order, that an MSHR retires within a known number of cycles after its fill, that the read reorder buffer returns each AXI ID in order, and that the backstop of the replay queue wakes every waiting operation. Each proof runs on a small harness around the real RTL at reduced table sizes. The environment of the unit under proof is played by the harness, free within the rules that *Knighton-LLC interface* and the slice contract give it.
+We prove with SymbiYosys the properties that simulation finds hardest to break: that a line has at most one MSHR, that memory reads and writes of one line keep their order, that an MSHR retires within a known number of cycles after its fill, that the read reorder buffer returns each AXI ID in order, and that the replay queue wakes every waiting operation and offers every woken one within a bounded number of pops. Each proof runs on a small harness around the real RTL at reduced table sizes. The environment of the unit under proof is played by the harness, free within the rules that *Knighton-LLC interface* and the slice contract give it.
 
 ``make formal`` runs every ``.sby`` file under ``formal/`` and fails unless every task ends in PASS. A failed, undecided, crashed or missing task fails the target, so a time-out never counts as a pass. The work folders go to ``build/formal`` (``FORMAL_BUILD`` moves them), and ``formal/Makefile`` prints one line per task with its status and run time.
 
 Results
 =======
 
-Run times were measured with ``taskset -c 2,3 make -C formal JOBS=2``, so every task ran on the same two cores of the 8-core build machine, while other jobs kept the machine at a load of about 24. The files ran one after the other and took 20 minutes in all. The CPU column is the time that sby reports for the task, which ``formal/Makefile`` prints, and the wall column is the task's elapsed time, which here includes the waits for the other jobs. Two tasks of one file run side by side.
+Run times were measured with ``taskset -c 2,3 make -C formal JOBS=2``, so every task ran on the same two cores of the 8-core build machine, while other jobs kept the machine at a load of about 24. The files ran one after the other and took 20 minutes in all. The CPU column is the time that sby reports for the task, which ``formal/Makefile`` prints, and the wall column is the task's elapsed time, which here includes the waits for the other jobs. Two tasks of one file run side by side. The three ``replay`` rows were measured later, each task alone with ``taskset -c 2-7 sby -f replay.sby`` and the task name, at a machine load of about 30, so their wall times are not comparable with the other rows.
 
 .. list-table::
    :header-rows: 1
@@ -58,17 +58,23 @@ Run times were measured with ``taskset -c 2,3 make -C formal JOBS=2``, so every 
      - 16 s
      - 46 s
    * - ``replay`` backstop
-     - an operation spends at most 1,024 cycles queued in which it is neither offered, held back by an older operation of its line, nor passed over for an older operation, at the real backstop of 1,024
+     - an operation spends at most 1,024 cycles queued in which it is neither offered, held back by an older operation of its line, nor passed over for an older or a starved operation, at the real backstop of 1,024
      - smtbmc (yices), 1-induction
      - unbounded
-     - 208 s
-     - 532 s
+     - 233 s
+     - 1,407 s
+   * - ``replay`` pick
+     - a ready operation is passed over by at most 23 pops of other operations, with ingress free to leave any offer untaken
+     - smtbmc (bitwuzla), 1-induction
+     - unbounded
+     - 76 s
+     - 214 s
    * - ``replay`` cover
      - the harness reaches the backstop cases, at a backstop of 4
      - smtbmc (bitwuzla)
      - cover, 16 cycles
-     - 60 s
-     - 188 s
+     - 52 s
+     - 261 s
 
 MSHR and memory ordering
 ========================
@@ -185,8 +191,8 @@ Two tasks prove this without a bound. ``prove`` runs abc pdr at two slots with s
 
 Two IDs are enough for the order argument, since the bursts of other IDs only compete for slots and the R channel, which a second ID already does. Data beyond the watched bit and the response network are left out.
 
-Replay queue backstop
-=====================
+Replay queue backstop and pick
+==============================
 
 ``formal/replay/kn_replay_q_formal.sv`` drives ``kn_replay_q`` at its own size of eight slots. The harness plays T4, ingress and the units that send the free counts and wake events. It follows the replay rules of *Knighton-LLC microarchitecture*, section "Replay", and takes nothing else from the slice:
 
@@ -195,23 +201,32 @@ Replay queue backstop
 * Ingress pops only an offered operation, and it may leave an offer untaken in any cycle, as it does for an empty slot that ``kn_data`` asks for or for an invalidation that overtakes.
 * The free counts take any value up to the size of their table, and every wake event (MSHR retirement, fill, merge end, freed tracking entry, RMW end, freed response entry) can come in any cycle with any line or set.
 
-*Property.* A counter per slot runs from the push for as long as the operation is queued. It counts the cycles in which the operation is neither offered, nor held back by an older operation of its line, nor passed over because the queue offers an older operation. The proof shows that the counter never exceeds ``BACKSTOP``. The queue offers the oldest woken operation that no older operation of its line holds back, so a counted cycle is one in which the operation is not woken, and the backstop wakes it after ``BACKSTOP`` such cycles. This is the part of the backstop bound that the queue gives by itself.
+*Property.* A counter per slot runs from the push for as long as the operation is queued. It counts the cycles in which the operation is neither offered, nor held back by an older operation of its line, nor passed over because the queue offers an older or a starved operation. The proof shows that the counter never exceeds ``BACKSTOP``. The queue offers the oldest woken operation that no older operation of its line holds back, or the oldest starved one while any is starved, so a counted cycle is one in which the operation is not woken, and the backstop wakes it after ``BACKSTOP`` such cycles. This is the part of the backstop bound that the queue gives by itself.
 
 The proof runs at the real ``BACKSTOP`` of 1,024, and no reduced value is needed. With the invariants below the property is 1-inductive, so the step looks at a single cycle whatever the counter holds, and the base case only has to check the reset state. The invariants are:
 
 * every slot on its way from the pick to T4 is in the flight state and in one pipe stage only;
 * the order that the harness keeps from the pushes is a strict total order of the live slots and equals the order matrix of the queue, and the line matrix of the queue holds exactly the older live slots of the same line;
 * the line and by-line flag that the harness keeps for a slot are those of the stored operation;
+* the starved flags mark ready slots only, and the registered OR equals their OR;
 * for a queued slot that is not yet woken, the backstop counter is below ``BACKSTOP`` and the property's counter is at most the backstop counter.
+
+*Pick property.* An operation is ready when it is queued, woken (by an event, its level or the backstop) and not held back by an older operation of its line. A counter per slot counts the pops of other operations while the operation is ready, and it restarts when the operation is popped or stops being ready. The proof shows that the counter never exceeds ``STARVE_PASSES`` + 7 = 23, the pick bound of *Knighton-LLC microarchitecture*, section "Replay". Ingress stays free to leave any offer untaken, so the bound is in pops and needs no assumption about ingress. The architecture states no limit on how long ingress may hold back ready replays for the empty slots that ``kn_data`` asks for, so no bound in cycles is proved. The pick task keeps the invariants above except the two on the backstop counters, which it does not need, and adds these, and the property is then 1-inductive:
+
+* the queue's pass count of a slot equals the property's counter cut at ``STARVE_PASSES``, and a slot is starved exactly when it is ready at that count;
+* the harness records, for a starved slot, the slots popped ahead of it since it was starved. It never records itself, and the counter equals ``STARVE_PASSES`` plus the number recorded (no record below ``STARVE_PASSES``);
+* a recorded slot that still holds an older operation has a pass count no larger than the counter of the starved slot minus ``STARVE_PASSES``, so it is never starved again while the starved slot waits.
+
+With the old pick, which offered the oldest ready operation only, the same property fails. A bounded run of the pick property on that RTL (abc bmc3, kept out of ``make formal``) with ingress taking every offer, lines kept to four values, the stored-only fields at zero and fills and merge ends held off found a woken operation passed over 24 times at step 31.
 
 The cover task runs at a backstop of 4, so that the full count is reached in a few cycles. Within 16 cycles it reaches an operation offered after the full count, also one with an older operation in the queue, a backstop wake of an operation that is not the oldest, and two backstop wakes.
 
 What is not proved
 ------------------
 
-``kn_replay_q_chk`` also asserts (``a_backstop_bounded``) that an operation spends at most 1,024 + 32 cycles queued, not counting the cycles in which an older operation of its line holds it back. The 32 cycles would have to cover the cycles in which the operation is passed over for older ones and those in which ingress leaves the offer untaken. The queue bounds neither, and the allowance does not hold for the queue alone. An older operation keeps its age through every replay, and when it is pushed back and woken in its push cycle (by an event in its push window, by its level, or by a cause that wakes at once) it is ready again five cycles after its pick. Five such operations take every pick, so a younger operation that has been woken is never offered.
+``kn_replay_q_chk`` also asserts (``a_backstop_bounded``) that an operation spends at most 1,024 + 32 cycles queued, not counting the cycles in which an older operation of its line holds it back, and (``a_level_wake_bounded``) that an operation whose resource is free is popped within 32 cycles. The proofs bound the cycles in which the operation is not woken and the pops that go ahead of it once it is ready, but not the offers that ingress leaves untaken, because the architecture states no bound for them. The 32 cycles cover the 24 pops of the pick bound and the registered level with seven cycles to spare, so both assertions hold whenever ingress leaves at most seven offers untaken in that window. Neither has a formal twin, and they stay in the checker as checks of the slice simulations.
 
-A bounded run of the harness with a repeated-state check added (kept out of ``make formal``) found this pattern in 13 cycles, with ingress taking every offer. That run kept lines to four values, held fills and merge ends off and gave the waiting operation an event cause, so that the other assertions of the checker also hold on the pattern. Slots 0 to 4 hold an ECC correction, a clean, a read, a write and a clean by way, and each is pushed back with an order replay, a full response FIFO or an MSHR already in its merge as its cause and woken at once. Slot 5 holds a write that waits with the monitor cause and has been woken by an MSHR retirement, and no older operation of its line is in the queue. The queue state at cycle 13 equals the one at cycle 8, while slot 5 stays woken and unpopped, so the five cycles can repeat forever. Repeated in a simulation at a backstop of 1,024 with ``kn_replay_q_chk`` bound, the pattern fails ``a_backstop_bounded`` for slot 5 after 1,057 queued cycles and fails no other assertion. The harness lets any operation carry any cause, and we have not checked whether the slice can keep five operations replaying like this for a thousand cycles. That needs causes that come back at every T3 and wake events that keep falling into the push windows. By the same reasoning the 32-cycle bound of ``a_level_wake_bounded`` can fail for an operation that waits on a level while older operations cycle like this. We have not run that case. A bound independent of the other operations would need an age limit in the pick, for example a woken entry that has waited a fixed number of cycles going ahead of older ones, as an overdue fill-error invalidation does in ingress.
+Before the age limit the pick offered the oldest ready operation only, and the 32-cycle allowance did not hold for the queue alone. An older operation keeps its age through every replay, and when it is pushed back and woken in its push cycle it is ready again five cycles after its pick. A bounded run of the harness with a repeated-state check added found five such operations taking every pick while a younger woken operation was never offered, and a simulation of that pattern failed ``a_backstop_bounded`` after 1,057 queued cycles. The age limit removes this pattern, and the unit test ``test_replay_pick`` replays it against the pick bound.
 
 Checker twins
 =============
@@ -242,7 +257,9 @@ Each formal property is also written as concurrent SVA in a bound checker, so ev
      - ``kn_rob_chk.a_id_order``
    * - the queue's own backstop bound
      - ``kn_replay_q_chk.a_backstop_wake``
+   * - the pick bound of a ready operation
+     - ``kn_replay_q_chk.a_pick_bounded``
 
 ``kn_mshr_chk`` computes ``RETIRE_BOUND`` with the same formula as the harness. It takes the invalidation hand-off as proved and as ``kn_slice_chk`` asserts it (``INVAL_ACCEPT_MAX`` = 2 and ``INVAL_COMMIT_MAX`` = 4), and a looser ``POP_WAIT_MAX`` of 4 than the harness. At the 64 entries of a slice that gives ``INVAL_PICK_MAX`` = 255, ``POST_MAX`` = 327 and ``RETIRE_BOUND`` = 469 cycles, so its bound is still not the proved one. ``kn_mshr_chk`` and ``kn_slice_chk`` each hold the value 2 as a parameter default, because the checker file lists have no package that both read.
 
-``a_backstop_bounded`` of ``kn_replay_q_chk`` has no formal twin, because its pick allowance does not hold for the queue alone (see "What is not proved" above). It stays in the checker as a check of the slice simulations.
+``a_backstop_bounded`` and ``a_level_wake_bounded`` of ``kn_replay_q_chk`` have no formal twin, because their allowance also covers offers that ingress leaves untaken (see "What is not proved" above).
