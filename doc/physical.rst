@@ -607,7 +607,7 @@ sources, so most of a first run is synthesis.
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_tp_errors``
    * - ``kn_replay_q``
-     - 10,488 (0)
+     - 10,873 (0)
      - 151
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_replay_q``
@@ -1034,8 +1034,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_replay_q``
      - ``kn_tagpipe``
      - replay queue
-     - 10,488 (0)
-     - 491.9
+     - 10,873 (0)
+     - 488.2
      - not run
      - not run
      - not run

@@ -944,6 +944,10 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - NUM_SETS 16
      - a miss whose RMW-done event is lost is woken by the backstop BACKSTOP cycles after its push, commits, and the slice counts one backstop wake
      - passed
+   * - ``test_replay_pick``
+     - kn_replay_q alone
+     - five older entries replay and are woken again at once while a younger entry is woken: the younger entry is offered before it has been passed over more than 23 times (the bound of *Knighton-LLC microarchitecture*, section "Replay"); it fails on the oldest-first pick without the age limit
+     - passed (not yet in a CI run)
    * - ``test_tagpipe[basic_policy]``
      - NUM_SETS 16
      - reads, full and partial writes, atomics, an I/O write, a stash and no-allocate requests on a few lines, every commit against the reference, then the occupancy counters
