@@ -17,11 +17,16 @@ TESTCASE = "smoke_every_port_every_slice"
 # of the gate netlist holds the whole function in memory
 OUTPUT_SPLIT = 10000
 OUTPUT_SPLIT_CFUNCS = 2000
-# Every hierarchical block is verilated in a run of its own, which held about
-# 3 GB on the layout-size netlist while the first run waited with the whole
-# netlist in memory, so the block runs go one at a time. The C++ compiles are
-# small and share the build jobs.
+# Every hierarchical block is verilated in a run of its own, which reads the
+# whole netlist and held about 3.5 GB on the layout-size netlist while the
+# first run waited with it in memory (4.1 GB), so the block runs go one at a
+# time. Verilator starts them through make with --build-jobs as its job
+# limit, whatever --verilate-jobs says, so both are set.
 VERILATE_JOBS = 1
+# Verilator also concatenates each model's C++ into --build-jobs files unless
+# told otherwise, which left one file of up to 38 MB per block, so grouping is
+# turned off and the split files share the build jobs of the runner's make
+OUTPUT_GROUPS = 0
 # The model is compiled without optimization, which takes about a third of
 # the compile time of -Os and runs about four times slower, still minutes for
 # this test
@@ -58,7 +63,7 @@ def test_smoke_every_port_every_slice_netlist():
             "-y",
             library,
             "--build-jobs",
-            str(kn_sim.cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS),
+            str(VERILATE_JOBS),
             "--verilate-jobs",
             str(VERILATE_JOBS),
             "--hierarchical-threads",
@@ -75,5 +80,7 @@ def test_smoke_every_port_every_slice_netlist():
             str(OUTPUT_SPLIT),
             "--output-split-cfuncs",
             str(OUTPUT_SPLIT_CFUNCS),
+            "--output-groups",
+            str(OUTPUT_GROUPS),
         ],
     )
