@@ -713,14 +713,22 @@ find its file. Only the testbench's signals are public
 output as a variable, and the model is compiled at -O0, which took a third of
 the compile time of -Os on ``kn_ingress`` and ran four times slower.
 
-The build is trimmed for memory in syn/gls_top.py. Each block is verilated
-by a Verilator run of its own while the first run waits with the whole
-netlist in memory, so the block runs go one at a time
-(``--hierarchical-threads 1`` and ``--verilate-jobs 1``). The C++ is split
-into files of at most 10,000 statements and functions of at most 2,000
-(``--output-split`` and ``--output-split-cfuncs``, against Verilator's
-default of 20,000 for both), so that no compiler run is large, and it is
-compiled at -O0 with two jobs unless ``KN_BUILD_JOBS`` says otherwise.
+The build is trimmed for memory in syn/gls_top.py. Verilator links every
+module that a module it has read names, so every block run reads the whole
+netlist again, and the first run waits with the whole netlist in memory
+while the block runs go. Verilator 5.052 starts the block runs through make
+with ``--build-jobs`` as its job limit (``--verilate-jobs`` and
+``--hierarchical-threads`` do not limit them), so ``--build-jobs`` is 1 and
+the block runs go one at a time. The C++ is split into files of at most
+10,000 statements and functions of at most 2,000 (``--output-split`` and
+``--output-split-cfuncs``, against Verilator's default of 20,000 for both),
+so that no compiler run is large. Verilator would otherwise concatenate the
+files of each model again into as many files as ``--build-jobs`` gives, one
+file of up to 38 MB per block here, so ``--output-groups 0`` keeps them
+apart. They are compiled at -O0 with two jobs unless ``KN_BUILD_JOBS`` says
+otherwise. The converted netlist is kept while the netlist and
+syn/gls/cell_functions.tcl are unchanged, so a repeated build starts at
+Verilator (``make gls-top-gates`` runs the conversion alone).
 
 We checked the conversion on a smaller netlist. The eleven unit tests of
 ``kn_csr`` pass on its layout-size netlist after the same conversion,
@@ -732,27 +740,52 @@ two of them at a time. The -O0 compile of that hierarchical model (73 MB of
 C++) took 14 minutes with two jobs and 1 GB, and the model ran 5,000 cycles
 with its inputs idle in 18 seconds.
 
-``make gls-top`` was started once on the layout-size ``kn_top`` netlist
-(``GLS_TOP_NETLIST`` set to the ``1_2_yosys.v`` of ``make synth UNIT=kn_top
-SIZE=layout``, 552,107 cell instances in 51 modules). The conversion took 12
-minutes with a peak of 6.4 GB and gave 3.19 million gates with both slices
-counted, of which 18 modules became hierarchical blocks. The first Verilator
-run, which reads the whole netlist before it hands the blocks out, reached 6.3
-GB in 5 minutes and was then killed by the kernel for lack of memory, while
-an 8 GB timing run and other builds shared the machine. Each block run that
-had started held about 3 GB as well, so a block run reads far more than its
-own modules. The target failed after 18 minutes, and
-the smoke test has not run on the netlist. The Verilator build of this
-netlist needs more free memory than the machine had at that time, at least
-10 GB by these figures.
+On the current RTL the smoke test passes on the layout-size ``kn_top``
+netlist. ``make gls-top`` first ran its synthesis (Yosys 56 minutes with a
+peak of 1.3 GB, then the timing steps of section "Timing of kn_top"). While
+the timing steps were still running, the gate-level part was run on the
+netlist just made, first ``make gls-top-gates`` and then ``make gls-top``
+with ``GLS_TOP_NETLIST`` set to it, so its figures were taken on a machine
+shared with those steps and with other builds.
 
-``make gls-top`` has not been run again with the trimmed settings of
-syn/gls_top.py, because we start it only with at least 12 GB free. While
-these results were collected the shared machine had between 0 and 11 GB
-free, and 12 GB only for moments when too little time was left for a build
-of over an hour. With the block runs one at a time, the build should need the
-first Verilator run (6.3 GB or more) and one block run (about 3 GB) at once,
-which is an estimate from the killed run and has not been measured.
+.. list-table:: make gls-top on the layout-size kn_top netlist, current RTL
+   :header-rows: 1
+
+   * - step
+     - time
+     - peak memory
+     - result
+   * - conversion to cell functions (``make gls-top-gates``)
+     - 6 min
+     - 5.0 GB
+     - 2,587,306 gates with both slices counted, 1,071,522 in its 49 modules counted once, 15 modules of at least 20,000 gates as hierarchical blocks
+   * - Verilator, first run and 15 block runs one at a time
+     - 35 min
+     - 7.8 GB in all (first run 5.0 GB, each block run up to 3.7 GB)
+     - 274 MB of C++ in 708 files
+   * - C++ compile at -O0, four jobs (``KN_BUILD_JOBS=4``)
+     - 13 min
+     - 2.0 GB in all, 1.2 GB in one compiler run
+     - the model
+   * - ``smoke_every_port_every_slice``
+     - 227 s
+     - 0.1 GB
+     - pass, 46,780 ns simulated, as in the RTL run of the same test and seed
+
+The whole ``make gls-top`` with the converted netlist kept took 52 minutes,
+with at most 5.1 GB in one process (``/usr/bin/time -v``). The RTL model of
+the same test (``pytest dv/top/test_smoke.py``, layout size, seed 1) runs the
+same 46,780 ns in 16 s.
+
+Two settings of syn/gls_top.py had to change on the way. With the compile
+job count as ``--build-jobs``, Verilator started three block runs at once
+next to the first run, the shared machine fell to 1.4 GB free within two
+minutes, and the build was stopped by hand. The next build ran the block
+runs one at a time, but Verilator had concatenated the C++ of every model
+into two files (38 MB for the largest block), so its compile was stopped
+too. The earlier run on the netlist of older RTL, which the kernel
+killed at 6.3 GB in its first Verilator run, had most likely started its
+block runs side by side in the same way.
 
 Results
 -------
@@ -1381,6 +1414,145 @@ its own and the unloaded read hit stays at 13 cycles.
 Timing of kn_top
 ~~~~~~~~~~~~~~~~
 
+The first figures on the current RTL (the tag-pipeline T2/T3 split, the MSHR
+repair with its hold and the replay backstop) are of the layout size. They
+come from the synthesis that ``make gls-top`` runs first, which is the same
+run as ``make synth UNIT=kn_top SIZE=layout``. Yosys took 56 minutes with a
+peak of 1.3 GB and the timing step 89 minutes with at most 2.4 GB in one run,
+both on a machine loaded about three times over. The design is 1,051,078
+cells with 574 macros and 763,919 um2.
+
+.. list-table:: kn_top timing at the layout size, current RTL (``make gls-top``, the synthesis of ``make synth UNIT=kn_top SIZE=layout``)
+   :header-rows: 1
+
+   * - unit
+     - cells (macros), one instance
+     - instances
+     - worst slack alone, all / limited (ps)
+     - worst slack in ``kn_top``, all / limited (ps)
+   * - ``kn_data``
+     - 225,886 (192)
+     - 2
+     - 130.5 / 130.5
+     - 420.7 / 420.7
+   * - ``kn_tagpipe``
+     - 115,351 (39)
+     - 2
+     - 330.4 / 330.4
+     - -413.4 / 107.4
+   * - ``kn_mem``
+     - 55,474 (11)
+     - 2
+     - 211.6 / 211.6
+     - 639.8 / 867.2
+   * - ``kn_mshr``
+     - 40,622 (14)
+     - 2
+     - 35.9 / 35.9
+     - 698.7 / 698.7
+   * - ``kn_ingress``
+     - 29,851 (10)
+     - 2
+     - 364.9 / 364.9
+     - 654.1 / 654.1
+   * - ``kn_maint``
+     - 4,317 (0)
+     - 2
+     - 829.8 / 829.8
+     - 945.3 / 945.3
+   * - ``kn_slice`` (flattened)
+     - 471,504 (266)
+     - 2
+     - not a module
+     - -413.4 / 107.4
+   * - ``kn_dist`` (flattened)
+     - 98,935 (40)
+     - 1
+     - not a module
+     - 106.0 / 106.0
+   * - ``kn_dist_port`` (flattened, core port)
+     - 38,039 (11)
+     - 1
+     - not a module
+     - 106.0 / 106.0
+   * - ``kn_dist_port`` (flattened, I/O port)
+     - 38,275 (11)
+     - 1
+     - not a module
+     - 106.0 / 106.0
+   * - ``kn_dist_rsp`` read lines
+     - 13,994 (18)
+     - 1
+     - 826.2 / 970.7
+     - 1,423.3 / 1,570.1
+   * - ``kn_dist_rsp`` acknowledgements
+     - 8,627 (0)
+     - 1
+     - 1,010.2 / 1,010.2
+     - 1,607.3 / 1,607.3
+   * - ``kn_csr`` (flattened)
+     - 7,783 (2)
+     - 1
+     - not a module
+     - 709.1 / 709.1
+
+Within the slew limit every path meets the clock. The worst is 106.0 ps in
+the reorder buffer of core port 0, from ``burst_q`` to ``head_q`` (depth 44),
+and inside slice 0 it is 107.4 ps, from the way power-down of ``kn_maint``
+(``maint_data_pwr_down_o``) into ``prep_t3_q`` of ``kn_tagpipe`` (depth 46).
+Alone, ``kn_mshr`` has the least slack, 35.9 ps from
+``tagpipe_mshr_repair_ways_t2_i`` to ``mshr_tagpipe_repair_info_t2_o``
+(depth 16), which is the repair path of the hold.
+
+Over all paths one path family misses. The worst path of the design runs
+from the replay queue state of ``kn_tagpipe`` (``u_replay_q`` ``state_q[5]``)
+through the pick of ``kn_ingress`` back into T3 of ``kn_tagpipe``
+(``prep_t3_q[94]``), with -413.4 ps at depth 27. Its logic is fast: the
+replay queue output leaves ``kn_tagpipe`` at 661 ps and the last gate of
+``kn_ingress`` starts at 978 ps. That gate, an AO221x1 driving bit 52 of
+``ingress_tagpipe_op``, carries 36 inputs of ``kn_tagpipe`` (171 fF) and
+takes 1,135 ps with a slew of 2,420 ps, and the XNOR that receives the slow
+edge adds 350 ps. The net is one that synthesis leaves unbuffered between two
+modules, so the path is slow for want of buffering, not for its logic. The
+same loop through the models of slice 1 gives the -129.4 ps of the second
+``kn_top`` run, on the same bit over the same limit, and a second path from
+the replay queue, through another unbuffered gate of ``kn_ingress`` into
+``tagpipe_mshr_set_t1_o``, misses by 6.3 ps. The slice run counts 12,163 pins
+over the slew limit and 42 drivers over their maximum capacitance, and the
+``kn_dist`` run 3,446 pins. "Buffered paths between units" below times the
+same netlist with such nets buffered.
+
+.. list-table:: Named paths on the layout-size kn_top netlist, current RTL (``make gls-top``)
+   :header-rows: 1
+
+   * - name
+     - slack (ps)
+     - depth
+     - from
+     - to
+   * - ``t5_issue``
+     - 1,150.6
+     - 22
+     - ``u_tagpipe.u_commit`` ``data_op_t5_o[86]``
+     - ``u_data`` bank 1 ``cmd_way_en_q[4]``
+   * - ``t4_wdb_read``
+     - 1,523.0
+     - 15
+     - ``u_tagpipe`` ``dec_t4_q[102]``
+     - ``u_ingress.u_wdb`` macro read address (over the slew limit inside ``kn_data``)
+   * - ``retire_free_count``
+     - 1,198.2
+     - 22
+     - ``u_data.u_merge`` ``slot_complete_q[1]``
+     - ``u_tagpipe`` ``set_alloc_way_t4_q[6]``
+
+The unit runs took 2,461 s for ``kn_data`` with 1.1 GB, 433 s for
+``kn_mshr``, 429 s for ``kn_tagpipe``, 264 s for ``kn_mem``, 200 s for
+``kn_ingress`` and about 100 s each for the two ``kn_dist_rsp`` lanes and
+``kn_maint``, each of these under 0.7 GB. The ``kn_top`` run with slice 0 in
+gates took 937 s with 2.4 GB, and the run with the slices as models 220 s
+with 0.6 GB.
+
 The latest full-size run of ``make synth`` was made on the RTL before the
 latest area changes (the ``kn_tagpipe`` monitor compares, the ``kn_mshr``
 record copies, the ``kn_mem`` W path, the ``kn_dist_port`` reduction, the
@@ -1948,14 +2120,5 @@ its table. The first ``kn_ingress`` layout stopped at clock
 tree synthesis, where hold repair ran out of its buffer allowance after 8,855
 buffers with the ports timed from the ideal clock edge. The second, with the
 reference pin, found no hold violation there and is signed off (2 hours 51
-minutes on a loaded machine, peak 16 GB). ``make gls-top`` has not
-passed. Its one run on the layout-size ``kn_top`` netlist stopped when the
-kernel killed its Verilator build for lack of memory (*Gate-level check*). With the RTL
-``kn_top`` standing in for the netlist (renamed and given the layout
-parameters, with ``kn_slice`` as the hierarchical block), syn/gls_top.py
-passed ``smoke_every_port_every_slice`` in 5 minutes, with only the
-testbench's signals public and the model compiled at -O0. With the trimmed
-build settings (*Gate-level check*) the same stand-in passed again in 2
-minutes, with at most 0.4 GB in one process (``/usr/bin/time -v`` on
-``pytest syn/gls_top.py``), and the block run of ``kn_slice`` got the split
-and job settings of the first run.
+minutes on a loaded machine, peak 16 GB). ``make gls-top`` passes on the
+current RTL (*Gate-level check*).
