@@ -723,9 +723,9 @@ the block runs go one at a time. The C++ is split into files of at most
 10,000 statements and functions of at most 2,000 (``--output-split`` and
 ``--output-split-cfuncs``, against Verilator's default of 20,000 for both),
 so that no compiler run is large. Verilator would otherwise concatenate the
-files of each model again into as many files as ``--build-jobs`` gives, one
-file of up to 38 MB per block here, so ``--output-groups 0`` keeps them
-apart. They are compiled at -O0 with two jobs unless ``KN_BUILD_JOBS`` says
+files of each model again into as many files as ``--build-jobs`` gives
+(two files per block here, 38 MB for the largest), so ``--output-groups 0``
+keeps them apart. They are compiled at -O0 with two jobs unless ``KN_BUILD_JOBS`` says
 otherwise. The converted netlist is kept while the netlist and
 syn/gls/cell_functions.tcl are unchanged, so a repeated build starts at
 Verilator (``make gls-top-gates`` runs the conversion alone).
@@ -1514,8 +1514,9 @@ replay queue output leaves ``kn_tagpipe`` at 661 ps and the last gate of
 takes 1,135 ps with a slew of 2,420 ps, and the XNOR that receives the slow
 edge adds 350 ps. The net is one that synthesis leaves unbuffered between two
 modules, so the path is slow for want of buffering, not for its logic. The
-same loop through the models of slice 1 gives the -129.4 ps of the second
-``kn_top`` run, on the same bit over the same limit, and a second path from
+same loop through the models (slice 1 in the first ``kn_top`` run, both
+slices in the second) gives -129.4 ps on the same bit over the same limit,
+and a second path from
 the replay queue, through another unbuffered gate of ``kn_ingress`` into
 ``tagpipe_mshr_set_t1_o``, misses by 6.3 ps. The slice run counts 12,163 pins
 over the slew limit and 42 drivers over their maximum capacitance, and the

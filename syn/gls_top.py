@@ -18,14 +18,15 @@ TESTCASE = "smoke_every_port_every_slice"
 OUTPUT_SPLIT = 10000
 OUTPUT_SPLIT_CFUNCS = 2000
 # Every hierarchical block is verilated in a run of its own, which reads the
-# whole netlist and held about 3.5 GB on the layout-size netlist while the
+# whole netlist and held up to 3.7 GB on the layout-size netlist while the
 # first run waited with it in memory (4.1 GB), so the block runs go one at a
 # time. Verilator starts them through make with --build-jobs as its job
 # limit, whatever --verilate-jobs says, so both are set.
 VERILATE_JOBS = 1
 # Verilator also concatenates each model's C++ into --build-jobs files unless
-# told otherwise, which left one file of up to 38 MB per block, so grouping is
-# turned off and the split files share the build jobs of the runner's make
+# told otherwise, which left every block in two files (38 MB for the largest),
+# so grouping is turned off and the split files share the build jobs of the
+# runner's make
 OUTPUT_GROUPS = 0
 # The model is compiled without optimization, which takes about a third of
 # the compile time of -Os and runs about four times slower, still minutes for
