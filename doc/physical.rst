@@ -1846,25 +1846,39 @@ of the same step that had been stopped.
 Buffered paths between units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-buffered SIZE=layout`` timed the layout-size ``kn_top``
-netlist of the RTL before the tag-pipeline T2/T3 split, the one-record MSHR repair and the replay backstop (``make synth UNIT=kn_top SIZE=layout``, whose
-Yosys step took 44 minutes with a peak of 1.4 GB on a loaded machine). With
-slice 1's units empty the run links 607,112 cells, of which 11,803 pins are
-over the slew limit. ``repair_design -pre_placement`` added 96,996 buffers
-on 90,699 nets and left no pin over the limit. The worst path of the run
-then is inside ``kn_tagpipe``, from ``same_set_t4_q`` to ``dec_t4_q[96]``
-(8.8 ps, depth 64), against -556.5 ps before buffering from the replay queue
-state to ``behind_older_t3_q``. ``kn_tagpipe`` alone has 195.3 ps into the
-same register (from ``u_atomic`` ``apply_q``, depth 48). Buffering changes
-no logic, so the 16 extra cells of the buffered path are most likely buffers
-that gain-based buffering put on the T4 decision path without regard to its
-slack, which the timing repair of a layout would revisit. Every path between two units of slice 0 has
-at least 206.2 ps after buffering, and every path between two parts of
-``kn_dist`` at least 515.9 ps. The run took 17 minutes with a peak of 3.7 GB
-(79 s to link, 5 minutes for the paths before buffering, 7 minutes of
-buffering and 4 minutes for the paths after it).
+On the current RTL ``make gls-top`` ran ``make synth-buffered SIZE=layout``
+as the last step of its synthesis, on the netlist of "Timing of kn_top".
+With slice 1's units empty the run links 579,577 cells, of which 12,134 pins
+are over the slew limit. ``repair_design -pre_placement`` added 95,148
+buffers on 87,811 nets and left no pin over the limit.
 
-.. list-table:: Worst path from each part to the other parts of its group, layout size (``make synth-buffered SIZE=layout``)
+Buffering clears the replay queue loop. Before it, the worst path of the run
+is the -413.4 ps path from the replay queue state through the pick of
+``kn_ingress`` into ``prep_t3_q[94]``, and the worst paths from
+``kn_ingress``, ``kn_mshr``, ``kn_maint`` and ``kn_data`` to the other units
+end in the same register. After it, the worst path from ``kn_ingress`` into
+``prep_t3_q[94]`` has 839.5 ps.
+
+One path misses after buffering, and it is the worst of the run: from the
+way power-down output of ``kn_maint`` (``maint_data_pwr_down_o[2]``) to
+``prep_t3_q[0]`` in T3 of ``kn_tagpipe``, -143.0 ps at depth 67. The same
+path family had 107.4 ps at depth 46 in the unbuffered ``kn_top`` run (from
+``maint_data_pwr_down_o[1]``). Buffering changes no logic, so the 21 extra
+cells are most likely buffers that gain-based buffering put on it without
+regard to its slack. The resizer runs here without wire lengths and without
+timing repair, so this run cannot tell whether layout will meet the path,
+and it has to be timed again after placement. Apart from this path, every path
+between two units of slice 0 has at least 270.9 ps after buffering, and
+every path between two parts of ``kn_dist`` at least 399.1 ps.
+
+The run took 34 minutes with a peak of 3.5 GB. It ran at a lower priority
+(``nice``) on a machine loaded about three times over, and it was held for
+5 minutes during the link while the Verilator build of ``make gls-top`` had
+its largest memory. Without that pause the link took 15 minutes, the paths
+before buffering 5 minutes, buffering 5 minutes and the paths after it
+3 minutes.
+
+.. list-table:: Worst path from each part to the other parts of its group, layout size, current RTL (``make gls-top``, ``make synth-buffered SIZE=layout``)
    :header-rows: 1
 
    * - from
@@ -1872,56 +1886,56 @@ buffering and 4 minutes for the paths after it).
      - slack after buffering (ps)
      - depth after
      - worst path after buffering
-   * - ``u_mshr``
-     - 130.7
-     - 206.2
-     - 53
-     - ``info_idx[1]`` to bank 0 ``cmd_way_en_q[2]`` of ``u_data``
-   * - ``u_data``
-     - -78.0
-     - 581.7
-     - 43
-     - ``u_merge`` ``slot_line_q[0][591]`` to ``u_ingress.u_wdb`` ``free_q[14]``
-   * - ``u_tagpipe``
-     - 827.5
-     - 802.6
-     - 40
-     - ``u_replay_q`` ``state_q[3]`` to ``u_maint`` ``ways_left_q[12]``
-   * - ``u_ingress``
-     - -384.0
-     - 871.6
-     - 33
-     - ``u_regulator`` ``balance_q[726]`` to ``u_tagpipe`` ``behind_older_t3_q``
    * - ``u_maint``
-     - 104.6
-     - 939.9
-     - 34
-     - ``maint_tagpipe_cmd_o[42]`` to ``u_tagpipe`` ``entry_t4_q[138]``
+     - 53.6
+     - -143.0
+     - 67
+     - ``maint_data_pwr_down_o[2]`` to ``u_tagpipe`` ``prep_t3_q[0]``
+   * - ``u_mshr``
+     - 20.7
+     - 270.9
+     - 52
+     - ``info_idx[1]`` to bank 1 ``cmd_way_en_q[2]`` of ``u_data``
+   * - ``u_data``
+     - 56.3
+     - 679.3
+     - 43
+     - ``u_merge`` ``slot_line_q[1][589]`` to ``u_ingress.u_wdb`` ``free_q[25]``
+   * - ``u_tagpipe``
+     - 789.9
+     - 731.6
+     - 41
+     - ``u_array`` ``fwd4_t2_q`` to ``u_mshr`` ``state_q[67]``
+   * - ``u_ingress``
+     - -318.8
+     - 839.5
+     - 36
+     - port 0 read FIFO ``read_index_q[0]`` to ``u_tagpipe`` ``prep_t3_q[94]``
    * - ``u_mem``
-     - 1,090.3
-     - 965.5
-     - 29
-     - ``u_wr`` ``trk_busy_o[5]`` to ``u_tagpipe.u_replay_q`` ``level_q[3]``
+     - 1,019.3
+     - 928.8
+     - 30
+     - ``u_wr`` ``trk_busy_o[1]`` to ``u_tagpipe.u_replay_q`` ``level_q[3]``
    * - slice glue (``u_err_arb``)
      - 1,749.4
      - 1,698.3
      - 15
      - ``priority_mask_q[2]`` to ``u_tagpipe.u_errors``
    * - ``u_dist.u_rdata_rsp``
-     - 389.1
-     - 515.9
-     - 49
-     - ``forward_q[0]`` to port 1 ``u_rob`` ``head_q[123]``
+     - 324.8
+     - 399.1
+     - 50
+     - ``forward_q[0]`` to port 1 ``u_rob`` ``head_q[114]``
    * - ``u_dist.g_port[0].u_port``
-     - 1,552.3
-     - 1,502.5
-     - 21
-     - ``accept_en_q`` to port 1 ``u_tracker`` ``head_q[4]``
-   * - ``u_dist.u_ack_rsp``
-     - 1,612.4
-     - 1,521.7
+     - 1,459.3
+     - 1,405.3
      - 22
-     - ``bypass_q[0]`` to port 0 ``u_tracker`` ``pending_q[137]``
+     - ``accept_en_q`` to port 1 ``u_rob`` ``rsv_count_q[5]``
+   * - ``u_dist.u_ack_rsp``
+     - 1,596.2
+     - 1,510.1
+     - 22
+     - ``bypass_q[0]`` to port 0 ``u_tracker`` ``pending_q[188]``
    * - ``u_dist.g_port[1].u_port``
      - none
      - none
@@ -1929,7 +1943,7 @@ buffering and 4 minutes for the paths after it).
      - no path to another part of ``kn_dist``
    * - slice 0 to ``kn_dist``
      - 1,490.1
-     - 1,573.7
+     - 1,573.3
      - 18
      - ``u_data.u_rsp.u_ack_fifo`` ``data_o[72]`` to ``u_dist.u_ack_rsp`` ``rdata_o[17]``
    * - ``kn_dist`` to slice 0
@@ -1938,10 +1952,12 @@ buffering and 4 minutes for the paths after it).
      - 11
      - port 0 ``u_wr_split`` ``split_slice_wr_valid_o[0]`` to ``u_ingress`` port 0 write FIFO
 
-Before buffering the worst path of the run and both failing part paths end
-at ``behind_older_t3_q`` in T3 of ``kn_tagpipe``. After buffering no path of
-the run fails. Some paths lose a little slack, which we take to be the delay
-of buffers that the resizer adds for gain on nets that had slack to spare.
+On the RTL before the tag-pipeline T2/T3 split, the one-record MSHR repair and
+the replay backstop, the same step gave 8.8 ps as the worst of the run after
+buffering (inside ``kn_tagpipe``, from ``same_set_t4_q`` to ``dec_t4_q[96]``,
+depth 64), at least 206.2 ps between two units of slice 0 and at least
+515.9 ps between two parts of ``kn_dist``. It took 17 minutes with a peak of
+3.7 GB.
 
 The full-size netlist has not been timed this way. A full-size synthesis
 of that RTL was stopped during its Yosys step to free memory for a layout,
