@@ -780,7 +780,7 @@ same 46,780 ns in 16 s.
 Two settings of syn/gls_top.py had to change on the way. With the compile
 job count as ``--build-jobs``, Verilator started three block runs at once
 next to the first run, the shared machine fell to 1.4 GB free within two
-minutes, and the build was stopped by hand. The next build ran the block
+minutes, and the build was stopped. The next build ran the block
 runs one at a time, but Verilator had concatenated the C++ of every model
 into two files (38 MB for the largest block), so its compile was stopped
 too. The earlier run on the netlist of older RTL, which the kernel
