@@ -555,7 +555,7 @@ fails.
 Every block passes on the current RTL of main, which has the tag-pipeline
 T2/T3 split, the one-record MSHR repair with its repair hold, the replay
 backstop, the ingress pick change and the quota compare for both outcomes of
-T3. Each ran on the netlist of its synthesis in the table "Layout blocks at
+T3, and ``kn_replay_q`` ran again after the age limit of its pick. Each ran on the netlist of its synthesis in the table "Layout blocks at
 the layout size". ``make gls`` over all 22 blocks passed in 13 minutes with
 the netlists in place, most of it the timing report that each block's
 synthesis step writes again, and no process went above 0.62 GB (peak resident
@@ -746,7 +746,8 @@ two of them at a time. The -O0 compile of that hierarchical model (73 MB of
 C++) took 14 minutes with two jobs and 1 GB, and the model ran 5,000 cycles
 with its inputs idle in 18 seconds.
 
-On the current RTL the smoke test passes on the layout-size ``kn_top``
+On the RTL before the age limit of the replay pick (the one later change,
+inside ``kn_replay_q``) the smoke test passes on the layout-size ``kn_top``
 netlist. ``make gls-top`` first ran its synthesis (Yosys 56 minutes with a
 peak of 1.3 GB, then the timing steps of section "Timing of kn_top"). While
 the timing steps were still running, the gate-level part was run on the
@@ -754,7 +755,7 @@ netlist just made, first ``make gls-top-gates`` and then ``make gls-top``
 with ``GLS_TOP_NETLIST`` set to it, so its figures were taken on a machine
 shared with those steps and with other builds.
 
-.. list-table:: make gls-top on the layout-size kn_top netlist, current RTL
+.. list-table:: make gls-top on the layout-size kn_top netlist, RTL before the replay pick age limit
    :header-rows: 1
 
    * - step
@@ -1215,7 +1216,8 @@ macros, so both are flops, twice the bits of the old table.
      - not run
      - ``make synth UNIT=kn_dist_rsp_ack SIZE=layout``
 
-The synthesis columns are of the current RTL of main, measured by ``make
+The synthesis columns are of the current RTL of main (``kn_replay_q`` with the
+age limit of its pick), measured by ``make
 synth UNIT=<block> SIZE=layout`` on the netlists that the table "Gate-level
 reset check of every block" checks. The layout columns are filled where a
 layout is signed off. ``kn_dist_rsp``
@@ -1423,15 +1425,16 @@ its own and the unloaded read hit stays at 13 cycles.
 Timing of kn_top
 ~~~~~~~~~~~~~~~~
 
-The first figures on the current RTL (the tag-pipeline T2/T3 split, the MSHR
-repair with its hold and the replay backstop) are of the layout size. They
+The first figures with the tag-pipeline T2/T3 split, the MSHR repair with its
+hold and the replay backstop are of the layout size, on the RTL before the age
+limit of the replay pick. They
 come from the synthesis that ``make gls-top`` runs first, which is the same
 run as ``make synth UNIT=kn_top SIZE=layout``. Yosys took 56 minutes with a
 peak of 1.3 GB and the timing step 89 minutes with at most 2.4 GB in one run,
 both on a machine loaded about three times over. The design is 1,051,078
 cells with 574 macros and 763,919 um2.
 
-.. list-table:: kn_top timing at the layout size, current RTL (``make gls-top``, the synthesis of ``make synth UNIT=kn_top SIZE=layout``)
+.. list-table:: kn_top timing at the layout size, RTL before the replay pick age limit (``make gls-top``, the synthesis of ``make synth UNIT=kn_top SIZE=layout``)
    :header-rows: 1
 
    * - unit
@@ -1532,7 +1535,7 @@ over the slew limit and 42 drivers over their maximum capacitance, and the
 ``kn_dist`` run 3,446 pins. "Buffered paths between units" below times the
 same netlist with such nets buffered.
 
-.. list-table:: Named paths on the layout-size kn_top netlist, current RTL (``make gls-top``)
+.. list-table:: Named paths on the layout-size kn_top netlist, RTL before the replay pick age limit (``make gls-top``)
    :header-rows: 1
 
    * - name
@@ -1855,7 +1858,7 @@ of the same step that had been stopped.
 Buffered paths between units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-On the current RTL ``make gls-top`` ran ``make synth-buffered SIZE=layout``
+On that RTL ``make gls-top`` ran ``make synth-buffered SIZE=layout``
 as the last step of its synthesis, on the netlist of "Timing of kn_top".
 With slice 1's units empty the run links 579,577 cells, of which 12,134 pins
 are over the slew limit. ``repair_design -pre_placement`` added 95,148
@@ -1887,7 +1890,7 @@ its largest memory. Without that pause the link took 15 minutes, the paths
 before buffering 5 minutes, buffering 5 minutes and the paths after it
 3 minutes.
 
-.. list-table:: Worst path from each part to the other parts of its group, layout size, current RTL (``make gls-top``, ``make synth-buffered SIZE=layout``)
+.. list-table:: Worst path from each part to the other parts of its group, layout size, RTL before the replay pick age limit (``make gls-top``, ``make synth-buffered SIZE=layout``)
    :header-rows: 1
 
    * - from
@@ -2147,4 +2150,4 @@ tree synthesis, where hold repair ran out of its buffer allowance after 8,855
 buffers with the ports timed from the ideal clock edge. The second, with the
 reference pin, found no hold violation there and is signed off (2 hours 51
 minutes on a loaded machine, peak 16 GB). ``make gls-top`` passes on the
-current RTL (*Gate-level check*).
+RTL before the replay pick age limit (*Gate-level check*).
