@@ -1000,10 +1000,10 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_csr_apb``, ``kn_csr_regs``, ``kn_csr_err_log``, ``kn_csr_part``
      - 8,034 (2)
      - 692.4
-     - 328 / 777
-     - 11.3 / 4.6
+     - 435.8 / 780.6
+     - 13.0 / 8.7
      - 0, 0
-     - 48 min, 5.4 GB
+     - 2 h 53 min, 4.8 GB
      - ``make synth UNIT=kn_csr SIZE=layout``, ``make pnr UNIT=kn_csr``
    * - ``kn_maint``
      - ``kn_maint``
@@ -1020,9 +1020,9 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_ingress_port``, ``kn_wdb``, ``kn_regulator``
      - 31,243 (10)
      - 389.3
-     - 12.9 / 479
-     - 26.1 / 16.3
-     - 0, 0
+     - 12.9 / 479, older netlist
+     - 26.1 / 16.3, older netlist
+     - 0, 0, older netlist
      - 2 h 51 min, 16 GB
      - ``make synth UNIT=kn_ingress SIZE=layout``, ``make pnr UNIT=kn_ingress``
    * - ``kn_mshr``
@@ -1226,20 +1226,20 @@ not touch: 21,649 instances without fill cells (2,142 flops, 18 macros, 1,350
 tap cells) at 44% utilization, after clock tree synthesis added 2,879 hold
 buffers for the 970 endpoints that violated hold before repair. It ran with
 eight threads beside other layouts, syntheses and simulations, most of the
-time in detailed routing (3 h 30 min). The other three
-signed-off layouts are of the RTL before the MON_REPLAY_BACKSTOP register
-and the ingress pick change, which both ``kn_csr`` and ``kn_ingress`` now
-need laid out again (``kn_csr`` split into
-``kn_csr_apb``, ``kn_csr_regs`` and ``kn_csr_part``) with the port delays
-referenced to a register's clock pin. After layout ``kn_maint`` has 5,422
-standard cells at 45% core utilization, ``kn_csr`` 9,487 and 2 macros at 43%,
-and ``kn_ingress`` 44,222 and 9 macros at 42%. The ``kn_ingress`` layout predates the mapping rule of
-section "RAM mapping", under which its regulator configuration RAM is a
-fakeregfile_64x64 macro, and has not been repeated since. ``kn_csr`` took 48 minutes and ``kn_maint`` 31 minutes
-of flow steps, one after the other on a shared machine, with a peak of 5.4 GB.
-The earlier ``kn_csr`` layout, with the ports timed from the ideal clock
-edge, needed 1,162 hold buffers at clock tree synthesis where this one needed
-2, and ended with 10,666 standard cells.
+time in detailed routing (3 h 30 min). ``kn_csr`` was laid out again on the
+current RTL, with the MON_REPLAY_BACKSTOP register, and is signed off: setup
+435.8 / 780.6 ps and hold 13.0 / 8.7 ps at WC / BC, no unrouted net and no DRC
+violation (``make pnr UNIT=kn_csr``, 2 h 53 min with a peak of 4.8 GB, most of
+it in detailed routing, on a machine loaded about three times over). The
+``kn_maint`` layout is of the current RTL too. The ``kn_ingress`` layout is of
+a netlist before the ingress pick change and before the mapping rule of section
+"RAM mapping", under which its regulator configuration RAM is a
+fakeregfile_64x64 macro, and has not been repeated, because its last run needed
+16 GB. After layout ``kn_maint`` has 5,422 standard cells at 45% core
+utilization and ``kn_ingress`` 44,222 and 9 macros at 42%. ``kn_maint`` took 31
+minutes of flow steps with a peak of 5.4 GB. An earlier ``kn_csr`` layout, with
+the ports timed from the ideal clock edge, needed 1,162 hold buffers at clock
+tree synthesis where the reference-pin runs need a handful.
 
 Worst paths
 ~~~~~~~~~~~
@@ -2128,21 +2128,16 @@ run on this netlist is described under "Timing of kn_top". Apart from ``kn_csr``
 read-line ``kn_dist_rsp`` the units were not synthesized at the full size on
 their own.
 
-``make pnr`` is signed off for ``kn_maint`` and ``kn_csr``. The first
-``kn_dist_rsp`` layout stopped in global routing, where detailed placement
-found no site for one of 267 more hold buffers (``make pnr UNIT=kn_dist_rsp``,
-50 minutes of flow steps, peak 0.9 GB). Clock tree synthesis had already added
-1,503 hold buffers and left 85 ps of hold violation at the write data pins of
-the slice RAM macros, which then took the arriving flit straight from the
-ports. The fakeregfile macros need 50 ps of hold at every input, while an
-input port promises only its 30 ps minimum delay, and in that run the macro
-clock pins saw the clock about 2 ps after the reference register. Every data
-pin therefore needed its own delay, and placing that many buffers beside the
-macro pins failed. We now register the write enable, row and data inside the
-unit (*Knighton-LLC microarchitecture*, "Networks and credits"), so the macro
-pins are driven by the unit's own flops, and the port timing, the delivery
-cycle and the credit cycle stay as they were. The second layout on that RTL has
-not run yet.
+``make pnr`` is signed off for ``kn_maint``, ``kn_csr`` and the read-line
+``kn_dist_rsp`` on the current RTL. The first ``kn_dist_rsp`` layout stopped in
+global routing, where detailed placement found no site for one of 267 more hold
+buffers at the write data pins of the slice RAM macros, which then took the
+arriving flit straight from the ports. The fakeregfile macros need 50 ps of
+hold at every input, while an input port promises only its 30 ps minimum delay.
+We now register the write enable, row and data inside the unit (*Knighton-LLC
+microarchitecture*, "Networks and credits"), so the macro pins are driven by
+the unit's own flops, and the port timing, the delivery cycle and the credit
+cycle stay as they were. The layout of that RTL is the signed-off one.
 ``make pnr`` has not run for ``kn_dist_port`` (36,126 cells, under the
 limit), nor for any block of section "Layout blocks" that has no sign-off in
 its table. The first ``kn_ingress`` layout stopped at clock
