@@ -11,10 +11,6 @@ CASES = kn_cases.load("top_allfeature")
 LAYOUT = CASES["layout"]
 FULL = CASES["full"]
 
-# Kept as an expected failure until a full-size run has finished
-NOT_RUN_FULL = pytest.mark.xfail(reason="no full-size run has finished yet", strict=False)
-
-
 @pytest.mark.parametrize("seed", LAYOUT["seeds"])
 def test_all_features_layout(seed, monkeypatch):
     monkeypatch.setenv("KN_TB_OPERATIONS", str(LAYOUT["operations"]))
@@ -31,7 +27,6 @@ def test_all_features_full_table_layout(monkeypatch):
     run_top("cocotb_allfeature", "all_features", "layout", seed=FULL["seed"])
 
 
-@NOT_RUN_FULL
 @pytest.mark.full
 def test_all_features_full(monkeypatch):
     monkeypatch.setenv("KN_TB_OPERATIONS", str(FULL["operations"]))

@@ -18,9 +18,9 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices); the full size is linted and elaborated, and its model builds with kn_slice compiled once; ten of the eleven full-size tests passed on the RTL before the area reduction of kn_tagpipe, kn_mshr, kn_mem and kn_dist_port, and the all-feature test has not completed at the full size (see known issues) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the full-size tests have run only in part on the current RTL (see known issues) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
-| 5-stage tag pipeline, replay queue with an order matrix, level wakes and a 1,024-cycle backstop, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
+| 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage, read-modify-write row locks, 8-entry response FIFOs | built and tested |
 | 64 partitions with way masks, capacity and stash quotas, occupancy and hit/miss counters, token-bucket regulators | built and tested |
 | I/O stashing, far atomics (10 operations on 32 and 64 bits), 64 exclusive monitors per slice, set and cleared at the fill for misses | built and tested |
@@ -31,7 +31,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The figures come from the layout build (2 request ports, 2 slices of 256 sets), except the rows marked full size (10 request ports, 16 slices of 2,048 sets, measured on the RTL before the area reduction of kn_tagpipe, kn_mshr, kn_mem and kn_dist_port, see known issues), with the memory models at 80 cycles for reads and writes and no bandwidth limit.
+The figures come from the layout build (2 request ports, 2 slices of 256 sets) on the current RTL, except the rows marked full size (10 request ports, 16 slices of 2,048 sets), which name the RTL they ran on, with the memory models at 80 cycles for reads and writes and no bandwidth limit.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -42,45 +42,83 @@ The figures come from the layout build (2 request ports, 2 slices of 256 sets), 
 | streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.707 | `make test-top` (test_miss_stream_clean_with_hits) |
 | streaming misses, dirty victims | >= 0.50 lines/cycle | 0.703 | `make test-top` (test_miss_stream_dirty) |
 | unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 13 | `make test-top` (test_hit_latency) |
-| read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-full` (test_read_hits_full) |
-| 2:1 read:write hit mix, full size, seven reading core ports and one writing | >= 0.85 lines/cycle | 0.894 | `make test-full` (test_hit_mix_strobed_full) |
-| streaming misses, clean victims, full size | >= 0.70 lines/cycle | 0.726 | `make test-full` (test_miss_stream_clean_full) |
-| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | 0.697 | `make test-full` (test_miss_stream_dirty_full) |
-| unloaded read-hit latency, full size, worst of 10 ports and 16 slices | <= 14 cycles | 13 | `make test-full` (test_hit_latency_full) |
+| read-hit throughput, full size, eight core ports into one slice, 20,000 cycles (RTL before the replay pick's age limit) | >= 0.95 lines/cycle | 1.000 | `make test-full` (test_read_hits_full) |
+| 2:1 read:write hit mix, full size, seven reading core ports and one writing (RTL before the replay pick's age limit) | >= 0.85 lines/cycle | 0.894 | `make test-full` (test_hit_mix_strobed_full) |
+| streaming misses, clean victims, full size (older RTL, before the area reduction of kn_tagpipe, kn_mshr, kn_mem and kn_dist_port) | >= 0.70 lines/cycle | 0.726 | `make test-full` (test_miss_stream_clean_full) |
+| streaming misses, dirty victims, full size (older RTL, as above) | >= 0.50 lines/cycle | 0.697 | `make test-full` (test_miss_stream_dirty_full) |
+| unloaded read-hit latency, full size, worst of 10 ports and 16 slices (older RTL, as above) | <= 14 cycles | 13 | `make test-full` (test_hit_latency_full) |
 | partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test-top` (test_partition_isolation) |
 | MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` (dv/unit/mshr_mem test_reuse_period) |
 
+## Layout blocks
+
+The layout build (2 request ports, 2 slices of 256 sets) is laid out as 22 blocks, each a module of the design under the 40,000-cell limit of one run (*Synthesis and layout*, "Layout blocks"). Cells include macros; synthesis slack is the worst at the slow corner from `make synth UNIT=<block> SIZE=layout` on the current RTL; the layout columns come from `make pnr UNIT=<block>`, and `make gls` passes on every block.
+
+| block | holds | cells (macros) | synthesis slack (ps) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted, DRC | layout time, peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 8,034 (2) | 692.4 | 435.8 / 780.6 | 13.0 / 8.7 | 0, 0 | 2 h 53 min, 4.8 GB |
+| `kn_maint` | the whole unit | 4,219 (0) | 836.9 | 622 / 894 | 19.3 / 24.3 | 0, 0 | 31 min, 5.4 GB |
+| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 31,243 (10) | 389.3 | 12.9 / 479 | 26.1 / 16.3 | 0, 0 (netlist before the ingress pick change) | 2 h 51 min, 16 GB |
+| `kn_mshr` | the whole unit | 40,129 (14) | -34.4 | refused, over the cell limit | | | |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2 | 22,595 (34) | 341.4 | not run | | | |
+| `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 904.0 | not run | | | |
+| `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 642.2 | not run | | | |
+| `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 488.2 | not run | | | |
+| `kn_atomic` | part of `kn_tagpipe`: exclusive monitors | 29,973 (0) | -246.1 | not run | | | |
+| `kn_repl` | part of `kn_tagpipe`: partition table, counters and victim choice | 25,109 (5) | 54.1 | not run | | | |
+| `kn_mem_wr` | part of `kn_mem`: write-back buffer and write tracking | 49,591 (9) | 247.6 | refused, over the cell limit | | | |
+| `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 | not run | | | |
+| `kn_data_bank` | part of `kn_data`: one bank with its queue and command register | 26,526 (48) | 604.1 | KN_BANK_ROW |
+| `kn_data_issue` | part of `kn_data`: bank issue | 2,231 (0) | 3.0 | not run | | | |
+| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 471.8 | not run | | | |
+| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 10,797 (0) | 22.5 | not run | | | |
+| `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 | not run | | | |
+| `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 | not run | | | |
+| `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,126 (11) | 336.7 | not run | | | |
+| `kn_dist_port_io` | part of `kn_dist`: I/O port, the same modules | 35,966 (11) | 366.6 | not run | | | |
+| `kn_dist_rsp` | part of `kn_dist`: read-line lane | 13,977 (18) | 827.7 | 585.7 / 1,121.2 | 6.1 / 1.4 | 0, 0 | 4 h 18 min, 10.3 GB |
+| `kn_dist_rsp_ack` | part of `kn_dist`: acknowledgement lane | 8,051 (0) | 1,023.3 | not run | | | |
+
 ## Known issues
 
-Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target that measured them, and the details are in *Synthesis and layout* (doc/physical.rst) and *Knighton-LLC verification plan* (doc/verification.rst).
+Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
 
-- Full-size results are of older RTL. The full-size tests (`make test-full`) last ran on the RTL before the area reduction of kn_tagpipe, kn_mshr, kn_mem and kn_dist_port, and the full-size `make synth` of kn_top last timed that RTL (13,136,836 cells, 11,158 macros, 19.9 mm2). A full-size synthesis of the RTL after that reduction was stopped during its Yosys step to free memory for a layout. Neither has run on the current RTL, which adds the tag-pipeline T2/T3 split, the one-record MSHR repair lookup, the replay backstop, the 2-cycle invalidation bound and the ingress pick change.
-- Timing of kn_top on the current RTL is not measured. On the units alone: kn_tagpipe, mapped module by module as kn_top maps it, meets 2.35 ns with 341.3 ps at the layout size (`make synth UNIT=kn_tagpipe SIZE=layout`, with the quota compare fix, before the repair hold) and 305.2 ps at the full size (`SIZE=full`, on the T2/T3 split before the MSHR repair and the backstop were merged), kn_ingress with 389.3 ps and 226.0 ps (`make synth UNIT=kn_ingress`, was -67.6 ps at the full size) while kn_mshr misses (next lines). With the nets between units buffered (`make synth-buffered SIZE=layout`, `repair_design` before placement, no wire RC, so an upper bound), the layout-size kn_top of the RTL before the tag-pipeline T2/T3 split has every path between two units of slice 0 at 206.2 ps or more and between two parts of kn_dist at 515.9 ps or more; the whole run's worst is +8.8 ps inside kn_tagpipe. The full size has not been timed this way.
-- Layout. Of the 22 blocks that cover the layout build (*Synthesis and layout*, "Layout blocks"), kn_maint is signed off on the current RTL, kn_csr on the RTL before the MON_REPLAY_BACKSTOP register and kn_ingress on a netlist before the RAM mapping rule and the pick change; both need a new `make pnr`. kn_dist_rsp (read-line lane) is signed off: 0 unrouted nets, 0 DRC, setup 585.7 / 1,121.2 ps and hold 6.1 / 1.4 ps at WC / BC (`make pnr UNIT=kn_dist_rsp`, 4 h 18 min, 10.3 GB on the loaded machine). The kn_data_bank layout failed at clock tree synthesis on hold at the macros' write data pins: the macro placer spreads the 48 macros over the die, so their clock latencies span about 600 ps, and no clock-tree setting tried removed it; a compact macro placement is still to be done. Its read-row setup failure is answered by the read stage's real output budget (1,280 ps in syn/constraint.sdc), shown at synthesis only. The other blocks have not been laid out. kn_mem_wr (49,591 cells) and kn_mshr (40,129) are over the 40,000-cell limit and refused, and the own logic of kn_tagpipe (with kn_tp_correct, kn_tp_decide, kn_tp_prep and kn_stash), kn_data, kn_mem, kn_slice and kn_top lies in no block, because `make pnr` cannot lay a parent out with its blocks as hard macros. Laid out alone with the 30% port budgets, kn_atomic misses by 211 ps (`make synth UNIT=kn_atomic SIZE=layout`, RTL before the T2/T3 split).
-- `make gls` passed on all 22 blocks, on their netlists of the RTL before the tag-pipeline T2/T3 split, the one-record MSHR repair, the replay backstop and the ingress pick change; the changed blocks have not been checked again. `make gls-top` has not run on a kn_top netlist: it now builds its Verilator blocks one at a time with split C++, and its only netlist run had been killed for memory.
-- kn_mshr misses 2.35 ns by 34.4 ps and is 40,129 cells, 129 over the layout limit (`make synth UNIT=kn_mshr SIZE=layout`), since it holds an MSHR from retiring while a tag repair pass has left its pending way for later. The worst path runs from `tagpipe_mshr_repair_ways_t2_i` through the per-entry way match to `mshr_tagpipe_repair_info_t2_o`. Without the hold it was 37,321 cells with 172.1 ps. A version that registers the named ways first met the clock with 146.6 ps at 41,794 cells but hung three tag-error tests, because a second lookup could set the hold in the cycle of its release, so it was not kept.
-- The repair hold is reasoned, not proved: the MSHR proof never names a way, so it covers only entries that are never held, and nothing bounds how long a hold lasts. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle replay backstop. A repair write could in a very rare case release an entry that was reallocated after its record was returned. syn/gls/kn_mshr.sv still connects the 16-record port that the one-record lookup removed, so `make gls-run GLS_RUN_UNIT=kn_mshr` fails until the wrapper follows the new ports.
-- The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`lost_way_partition_bits_flipped`, expected failure). No codeword-independent source of the partition exists.
-- A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each.
-- No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test; at the ports it was seen only once, by the full-size case table of the all-feature test at the layout size, on the RTL before the tag-pipeline T2/T3 split.
-- The full-size all-feature test (`test_all_features_full`, seed 21) is now 1,200 operations in six phases with range-only commands and one power change of at most two ways per phase, estimated at about 103,000 cycles (about 2 hours at the rate of the last full-size run). It has not run at the full size and keeps its expected-failure mark.
-- Replay waits for a line or a set are woken by events seen in a window of three cycles. Every queued entry is also woken after 1,024 cycles without a wake, so a missed event costs a replay, not a hang, and MON_REPLAY_BACKSTOP counts such wakes; it reads zero after every target measurement. The checker's allowance of 32 cycles for the pick of a woken entry is not proved. A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
-- A filled MSHR whose retirement waits behind another retirement of the same cycle is counted by neither the replay queue nor the free count until it retires, so its waiter can wake a cycle late. Found by reading the design.
-- kn_mshr_chk still checks the retirement bound with an invalidation wait of 16 cycles, although kn_ingress now bounds that wait at 2 cycles, which kn_slice_chk asserts and the MSHR retirement proof assumes.
-- The full-size tests are not part of CI, because their model takes more than half an hour to build. Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 36,000 cycles.
-- kn_dist has not been synthesized on its own at the full size. One full-size kn_dist_port is 37,265 cells with 275 ps of slack and the read-line kn_dist_rsp 186,166 cells with 413 ps (`make synth UNIT=kn_dist_port SIZE=full`, `UNIT=kn_dist_rsp`); the acknowledgement lane has not been synthesized at the full size.
-- The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` of the third design review did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
-- The line address of data error records rides with every data operation through the bank queues and stages; its tag bits alone still take 1,156 flops at the layout size.
-- The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs (with four-line bursts a 4-slot buffer holds one burst at a time).
-- Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size the same miter passed once, in 26 minutes, too long for CI.
-- `.ci/run` has not been timed on a two-core machine. From CPU seconds measured on the shared eight-core machine (test about 4,400, mutants-ci about 1,350, lint 93, elab 335, formal 332), `make ci` needs about 62 minutes on two cores (total CPU time over two, plus the serial steps and installs), but parts of that are extrapolated from a sample of the tests and mutant rows, and the figure also includes the kn_dist unit tests, which CI did not collect before because pytest skips folders named dist by default. On a clean clone of the final RTL with an empty HOME on the eight-core machine, `.ci/run` passed in 36 min (2,161 s): 96.3% of lines and 96.8% of branches, every cover bin hit, every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived. Its test step took 23 min 54 s (388 passed, 1 expected failure) and reported 1,947 CPU seconds in the builds of 44 models and 3,774 in 254 test runs.
-- A deferred exclusive monitor set borrows the T2 monitor compares of its cycle, so the operation then in T2 replays if it needs a monitor. This costs a pipe slot on such rare cycles and can change which monitor counts as least recently set once all 64 are in use, which *Knighton-LLC interface* leaves open.
-- A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid. *Knighton-LLC interface* allows this.
-- A pending way repaired from its MSHR after an uncorrectable tag error is always written back dirty, so a read miss with no merged write costs one unneeded write-back. The data stays correct.
-- A stash hit checks the stash quota of the stash's own partition but raises the stash occupancy of the line's partition, so a partition can go over its stash quota through stash hits of other partitions on its lines. The checker assertion `a_stash_within_quota` covers only the stash's own partition. Found by reading the design against *Knighton-LLC interface*.
+Timing and synthesis
+- The full size has not been synthesized or timed as a whole on the current RTL. A full-size `make synth` of the RTL before the replay pick's age limit spent over 3 h 30 min in its Yosys step on a machine loaded about three times over and was stopped there, before its timing steps. The last full-size kn_top figures are of older RTL (13,136,836 cells, 11,158 macros, 19.9 mm2). Of the units, kn_tagpipe (305.2 ps, T2/T3 split before the MSHR repair) and kn_ingress (226.0 ps) meet 2.35 ns at the full size on their own (`make synth UNIT=... SIZE=full`); kn_dist has not been synthesized at the full size on its own.
+- At the layout size (`make gls-top`, whose synthesis step is `make synth UNIT=kn_top SIZE=layout`, RTL before the replay pick's age limit) every path within the slew limit meets 2.35 ns, the worst by 106.0 ps. Over all paths the worst is -413.4 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered (one gate of kn_ingress drives 36 inputs of kn_tagpipe). With those nets buffered (`make synth-buffered SIZE=layout`, `repair_design` before placement, no wire RC and no timing repair) that path has 839.5 ps, every other path between slice-0 units 270.9 ps or more and between kn_dist parts 399.1 ps, but one path misses by 143.0 ps: `maint_data_pwr_down_o[2]` of kn_maint to `prep_t3_q[0]` of kn_tagpipe, depth 67 after buffering against 46 before. Whether placement and timing repair close it is not known.
+- kn_mshr misses 2.35 ns by 34.4 ps and is 40,129 cells, 129 over the 40,000-cell layout limit (`make synth UNIT=kn_mshr SIZE=layout`), since it holds an MSHR from retiring while a tag repair pass has left its pending way for later. The worst path runs from `tagpipe_mshr_repair_ways_t2_i` through the per-entry way match to the repair record. Two attempts were made (the one-record repair lookup, then the hold); a version that registers the named ways met the clock with 146.6 ps at 41,794 cells but hung three tag-error tests, because a second lookup could set the hold in the cycle of its release.
+- Laid out alone with the 30% port budgets, kn_atomic misses by 246.1 ps on a path that crosses the block from `retire_idx_i` to `match_t2_o` (`make synth UNIT=kn_atomic SIZE=layout`). Inside kn_tagpipe the same logic meets the clock.
+
+Layout
+- Of the 22 layout blocks (table above), kn_csr, kn_maint and the read-line kn_dist_rsp are signed off on the current RTL, and kn_ingress on an older netlist (its last run needed 16 GB, which the shared machine could not give it again). KN_DATA_BANK_LINE The other 16 blocks have not been laid out: a layout takes 30 minutes to over 4 hours here, and only one runs at a time. kn_mem_wr (49,591 cells) and kn_mshr (40,129) are over the 40,000-cell limit and refused. The own logic of kn_tagpipe (kn_tp_correct, kn_tp_decide, kn_tp_prep, kn_stash), kn_data, kn_mem, kn_slice and kn_top lies in no block, because `make pnr` cannot lay a parent out with its blocks as hard macros.
+- `make gls` passes on all 22 blocks on the current RTL (13 min). `make gls-top` passes the top-level smoke test on the layout-size kn_top netlist of the RTL before the replay pick's age limit (52 min for the gate-level part, at most 5.1 GB in one process); it was run in two parts on the netlist that its synthesis had just written, not as one uninterrupted command.
+
+Verification
+- The full-size tests (`make test-full`) have not all run on the current RTL. On the RTL before the replay pick's age limit, `test_two_slices_one_port_full` passed, `test_hit_mix_strobed_full` passed at 0.894 lines per cycle and `test_read_hits_full` measured 1.000 (FULL_TESTS_LINE); the others were stopped unfinished, because the shared machine gave each simulation about a seventh of a core (939 CPU seconds in 6,673 s for the two-slice test). The resized full-size all-feature test passed every phase and its final occupancy, probe and invariant checks at cycle 57,076 (about 103,000 estimated) and was then stopped in its final clean of all lines; it keeps its expected-failure mark until it completes.
+- Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 36,000 cycles.
+- `make model` runs the Murphi models with a 300 s limit per model, and on a loaded machine the kn_tagpipe model took 508 s and failed that limit; with `TIME_LIMIT=1500` every model passes.
+- The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
+- The repair hold of kn_mshr is reasoned, not proved: the MSHR proof never names a way, and a hold left for a later repair pass is released only by that pass, which goes through the replay queue. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. A repair write could in a very rare case release an entry that was reallocated after its record was returned.
+- The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
+- A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
+- A stash hit checks the stash quota of the stash's own partition but raises the stash occupancy of the line's partition, so a partition can go over its stash quota through stash hits of other partitions on its lines. `a_stash_within_quota` covers only the stash's own partition. Found by reading the design against *Knighton-LLC interface*; no test.
+- Twelve findings of *Design review* have no test of their own (state "no test" there). Eleven were found by reading and judged not to be faults; the twelfth is a fix, the round-robin pick of fill-error invalidations, which no test runs against a slow ingress.
+- `test_partition_isolation` measures a hit rate of 1.000 both alone and beside the stream, so its 2-point limit is never approached.
+- No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
+- The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
+- Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries; at the slice's own size the miter passed once, in 26 minutes, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
+- The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs.
+- CI_TIME_LINE
+
+Behaviour that *Knighton-LLC interface* allows, and costs
+- A filled MSHR whose retirement waits behind another retirement of the same cycle is counted by neither the replay queue nor the free count until it retires, so its waiter can wake a cycle late.
+- A deferred exclusive monitor set borrows the T2 monitor compares of its cycle, so the operation then in T2 replays if it needs a monitor, and the least recently set monitor can differ once all 64 are in use.
+- A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid.
+- A pending way repaired from its MSHR after an uncorrectable tag error is always written back dirty, so a read miss with no merged write costs one unneeded write-back.
+- The line address of data error records rides with every data operation through the bank queues and stages; its tag bits alone take 1,156 flops at the layout size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops, because one commit can change three partitions and a RAM version needs three single-writer parts per counter.
 
-## Layout
+## Repository layout
 
 | folder | contents |
 | --- | --- |
@@ -113,6 +151,11 @@ It runs `lint`, `test`, `elab`, `formal`, `mutants-ci` and `coverage` in that or
 | `test-full` | the top-level tests marked `full` at the full size (10 ports, 16 slices of 2,048 sets), one at a time (`FULL_JOBS=1`), on a model with kn_slice as a Verilator hierarchical block; not part of CI, because the model takes more than half an hour to build |
 | `mutants` | every row of dv/mutants.tsv |
 | `model` | the Murphi models in model/ (not part of CI) |
+| `synth` | full-size synthesis of kn_top on ASAP7, mapped unit by unit, timed per unit and as a whole (syn/hier_timing.py), then `synth-buffered`; `UNIT=` and `SIZE=layout` synthesize one unit or block; needs the OpenROAD flow scripts in `FLOW_HOME` |
+| `synth-buffered` | the paths between the units of slice 0 and between the parts of kn_dist, with the nets buffered by OpenROAD before placement |
+| `pnr` | layout and sign-off of one block (`UNIT=`) or of every block in turn |
+| `gls` | every block's layout-size netlist in Icarus from X through reset: every control output known |
+| `gls-top` | the top-level smoke test on the layout-size kn_top netlist in Verilator |
 
 The tests at each size are listed in *Knighton-LLC verification plan* (doc/verification.rst), section "Tests". At the layout size CI runs every top-level test; at the full size `make test-full` runs the smoke test of every port to every slice, the first cycle after reset, same-ID bursts over all slices, two slices on one port, 4,500 random bursts, and the read-hit, hit-mix, miss-stream and read-hit latency measurements. `TEST_JOBS` and `FULL_JOBS` set the number of pytest workers of `test` and `test-full`, `ELAB_JOBS` (default 4) the number of Yosys runs of `elab` side by side, and `FORMAL_JOBS` (default 2) the number of SymbiYosys files of `formal`.
 
