@@ -42,8 +42,19 @@ export ADDITIONAL_LIBS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# The 48 way RAM macros of a data bank are placed as one array around three
+# channels (syn/kn_data_bank_macros.tcl). The macro placer spread them over
+# a die of 442 um at 40% utilization, and their clock latencies then differed
+# by 600 ps. The core leaves 10 um around the 279.5 x 402.4 um array.
+ifeq ($(KN_UNIT),kn_data_bank)
+export DIE_AREA = 0 0 310 433
+export CORE_AREA = 5 5 305 428
+export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_data_bank_macros.tcl
+else
+export CORE_UTILIZATION = 40
+endif
 
 export TMPDIR = /tmp

@@ -86,6 +86,10 @@ HIER_PATHS := t5_issue u_data/tagpipe_data_*_t5_i*,u_data/g_bank*/* \
   retire_free_count u_mshr/data_mshr_merge_done_i,u_mshr/mshr_tagpipe_free_count_t3_o*
 HIER_STA_THREADS ?= 2
 
+# Clock arrival at the way RAM macros of a laid-out data bank, reported
+# before the sign-off check (syn/kn_data_bank_macros.tcl places them)
+kn_data_bank_CLOCK_REPORT := syn/kn_data_bank_clock.tcl
+
 # Modules reported inside the kn_data synthesis
 kn_data_UNIT_PREFIXES := kn_data_bank g_bank[0].u_bank/ kn_data_issue u_issue/ \
   kn_data_port u_port/ kn_data_read u_read/ kn_fill_merge u_merge/ kn_rsp_fifo u_rsp.u_rsp_fifo/ \
@@ -162,6 +166,11 @@ ifneq ($(SYN_RUN_LAYOUT),)
 	  echo "$(SYN_RUN_UNIT): $$cells cells, over the layout limit of $(PNR_MAX_CELLS)"; exit 1; }
 	$(syn_run) $(SYN_RUN_STAGE)
 	@[ "$(SYN_RUN_STAGE)" = finish ] || { echo "$(SYN_RUN_UNIT): stopped at $(SYN_RUN_STAGE), not signed off"; exit 1; }
+ifneq ($($(SYN_RUN_UNIT)_CLOCK_REPORT),)
+	$(syn_run) run RUN_SCRIPT=$(CURDIR)/$($(SYN_RUN_UNIT)_CLOCK_REPORT) RUN_LOG_NAME_STEM=kn_clock \
+	  KN_CLOCK_STAGE=final KN_REPORT=$(SYN_RUN_REPORTS)/kn_clock.rpt
+	cat $(SYN_RUN_REPORTS)/kn_clock.rpt
+endif
 	$(syn_run) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=kn_signoff \
 	  KN_TIMING_STAGE=final KN_REPORT=$(SYN_RUN_REPORTS)/kn_signoff.rpt \
 	  || { grep -E '^(unrouted|drc|slack|signoff)' $(SYN_RUN_REPORTS)/kn_signoff.rpt; exit 1; }
