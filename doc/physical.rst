@@ -1834,82 +1834,81 @@ the units over the limit are flop tables that could be RAMs or could be shared:
 Clock tree of kn_data_bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-TritonCTS builds two trees for a clock that reaches both macros and flops. The
-48 way RAM macros get a tree of their own on ``clk_i``, and the 1,338 flops get
-a second tree behind a new buffer (``clk_i_regs``). The tool then inserts
-delay buffers ahead of the flop tree (two to four in our runs) to bring the mean
-latencies of the two trees together at the slow corner. Equal means say
-nothing about the spread inside the macro tree, and that spread is the cause
-of the hold fault.
+TritonCTS gives the 48 way RAM macros of a bank a clock tree of their own and
+the 1,338 flops a second one, and it balances the two trees only in their mean
+latency. The command register, whose flops drive the macro write data pins
+directly, sits in the flop tree at about that mean, so every macro that the
+clock reaches late captures its write data after the register has already
+launched the next row.
 
-The macro placer spreads the 48 macros of a bank over the 442 um die, across
-its full width and in seven rows from the bottom edge up to y = 355 um, and
-the three macros of one way are far apart (way 0 has its macros at x = 405,
-152 and 77 um). The macro tree therefore covers most of the die, while the
-flops are placed closer together in the middle. Its H-tree stops after one level, because 18 clusters of up to four
-macros leave fewer than 15 sinks per region, so each cluster hangs off a long
-leaf wire. The clock net repair then buffers those wires, and the far
-clusters arrive several hundred picoseconds after the near ones. The command
-register, whose flops drive the macro write data directly, sits in the flop
-tree at about the mean latency, so a far macro captures its write data well
-after the register has launched the next row.
+In the first layout the flow's macro placer spread the macros over a die of
+442 um at 40% utilization, in seven rows up to y = 355 um, with the three
+macros of one way as far apart as x = 77, 152 and 405 um. The macro tree
+stopped after one H-tree level and hung 18 clusters of up to four macros off
+long leaf wires. On the placements of that run the macro clock latency ranged
+from 345 to 957 ps at the slow corner, and the skew from register to macro was
+-278 ps before hold repair. That layout stopped at clock tree synthesis with 420 ps of hold
+violation at the macro write data pins after 10,481 hold buffers, and with
+-482 ps of setup slack on ``rdata_o``. We tried ``-balance_levels``, macro
+clusters of two within 40 um, three static layers and one tree for all sinks
+on its placements, and none brought the macro spread under about 560 ps. The
+cause is the placement, so the fix is in the floorplan.
 
-We measured this with ``clock_tree_synthesis`` and OpenSTA in OpenROAD on the
-placements that the first stages of ``make pnr UNIT=kn_data_bank`` wrote
-(global placement without and with the I/O pins placed, before the
-timing-driven placement), with the flow's own CTS arguments and one change at
-a time. The latencies are at the slow corner and the hold slacks before any
-repair.
+The bank now has a macro placement of its own (syn/kn_data_bank_macros.tcl,
+which the flow runs as ``MACRO_PLACEMENT_TCL``) and a fixed die
+(syn/config.mk). A way RAM is three fakeram7_64x256 macros, one for each
+256-bit column of the 576-bit row, and the way multiplexer and the write data
+of one column take the same bits from all sixteen ways. Each column therefore
+gets a vertical channel of standard cells 24 um wide, with ways 0 to 7 stacked
+on its left and ways 8 to 15 on its right, and every macro turned so that its
+pins face the channel. The three column groups stand side by side with the
+2 um halo between all macros, which makes an array of 279.5 x 402.4 um. Every
+second row is flipped upside down. The clock pin is at a top corner of the
+macro, so the clock pins then meet in twelve groups of four, one group across
+each channel for every two rows, on a regular grid of about 95 x 102 um. The die
+is 310 x 433 um, with 10 um of rows around the array for the logic that does
+not belong to a channel.
 
-.. list-table::
+.. list-table:: Floorplan of kn_data_bank
    :header-rows: 1
 
-   * - CTS arguments added
-     - macro clock latency (ps)
-     - hold skew, register to macro (ps)
-     - worst hold slack at a macro data pin, fast corner (ps)
-     - worst hold slack of the unit, before repair (ps)
-   * - none (the flow's arguments)
-     - 345 to 957
-     - -278
-     - -30
-     - -30
-   * - ``-balance_levels``
-     - 345 to 957
-     - -278
-     - -30
-     - -30
-   * - ``-macro_clustering_size 2 -macro_clustering_max_diameter 40``
-     - 402 to 970
-     - -279
-     - 45
-     - -14
-   * - ``-num_static_layers 3``
-     - 349 to 957
-     - -260
-     - 13
-     - 3
-   * - ``-no_insertion_delay`` (one tree for macros and flops)
-     - 470 to 1,126 (every sink)
-     - -455
-     - -96
-     - -153
+   * - figure
+     - first layout (macro placer)
+     - macro array
+   * - die
+     - 442 x 442 um
+     - 310 x 433 um
+   * - utilization, standard cells and macros
+     - 40%
+     - 61%
+   * - macros
+     - seven rows across the die
+     - three channels of 2 x 8 macros
+   * - macro clock latency, slow corner
+     - 345 to 957 ps
+     - not measured yet
+   * - hold at the macro write data pins
+     - -420 ps after 10,481 hold buffers
+     - not measured yet
+   * - setup slack on ``rdata_o``
+     - -482 ps
+     - not measured yet
 
-With the clock pin not yet placed (the first placement), the flow's arguments
-gave an earliest macro latency of 120 ps and no hold violation at the macro
-data pins (136 ps of slack at the fast corner), so the result depends on where
-the clock enters as much as on the tree. None of the settings above narrows the macro spread, which stays near
-600 ps, and ``-macro_clustering_size 1`` makes the tool crash in
-``writeClockNetsToDb``. The first layout measured 778 ps of hold violation on
-its final placement, which these runs did not reach. We expect the setup fault
-on ``rdata_o`` to have the same source, because the row leaves the late
-macros and is captured at the clock of a flop.
-
-The fix that remains is in the floorplan: the macros of a bank have to be
-placed as one block around the flops, so that no macro is far from the
-centre of the tree. That needs a macro placement of our own for
-``kn_data_bank`` and a new layout, and neither has been done. syn/config.mk
-is unchanged, because no CTS setting that we tried removed the fault.
+The floorplan figures come from ``make pnr UNIT=kn_data_bank
+PNR_STAGE=floorplan``, which places all 48 macros from the script (the macro
+placer then finds none left to place), cuts the rows around them and inserts
+384 tap cells and 3,132 end caps. In global placement the flow's routability
+mode found routing demand above capacity in the busiest part of the grid (a
+weighted congestion of 1.61 in its first iteration, where 1 is full) and
+inflated cells over more than twenty iterations, which brought it to 1.12. We
+have not yet seen where that congestion lies. The full layout with the array, ``make pnr UNIT=kn_data_bank``, was
+still in global placement when these results were collected, so the clock
+tree, the hold and setup slacks at both corners and the routing of the
+channels are not measured yet. That run also writes ``kn_clock.rpt`` beside
+``kn_signoff.rpt`` (syn/kn_data_bank_clock.tcl): the earliest and latest
+clock arrival at the macros and at the flops at both corners, the worst hold
+slack at the macro inputs and the worst setup slack on ``rdata_o``.
+syn/config.mk keeps the flow's CTS arguments.
 
 Not run yet
 ~~~~~~~~~~~
