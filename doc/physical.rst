@@ -1890,9 +1890,9 @@ not belong to a channel.
    * - hold at the macro write data pins
      - -420 ps after 10,481 hold buffers
      - not measured yet
-   * - setup slack on ``rdata_o``
+   * - setup slack on ``rdata_o``, slow corner
      - -482 ps
-     - not measured yet
+     - -330 ps before repair, -173 ps when stopped in repair
 
 The floorplan figures come from ``make pnr UNIT=kn_data_bank
 PNR_STAGE=floorplan``, which places all 48 macros from the script (the macro
@@ -1901,11 +1901,20 @@ placer then finds none left to place), cuts the rows around them and inserts
 mode found routing demand above capacity in the busiest part of the grid (a
 weighted congestion of 1.61 in its first iteration, where 1 is full) and
 inflated cells over more than twenty iterations, which brought it to 1.12. We
-have not yet seen where that congestion lies. The full layout with the array, ``make pnr UNIT=kn_data_bank``, was
-still in global placement when these results were collected, so the clock
-tree, the hold and setup slacks at both corners and the routing of the
-channels are not measured yet. That run also writes ``kn_clock.rpt`` beside
-``kn_signoff.rpt`` (syn/kn_data_bank_clock.tcl): the earliest and latest
+have not yet seen where that congestion lies.
+
+The full layout with the array, ``make pnr UNIT=kn_data_bank``, was stopped
+during the timing repair of clock tree synthesis, so the macro clock latency,
+the hold slack and the routing are not measured yet. Its clock tree step built
+the macro tree from exactly the twelve groups of four (12 leaf buffers, three
+buffers on the path to every macro) and added no delay buffers to balance the
+two trees. Setup repair after the tree then started with all 576 ``rdata_o``
+endpoints failing, the worst by 330 ps at the slow corner with parasitics
+estimated from the placement, and it had reached -173 ps when the run was
+stopped. The setup fault on ``rdata_o`` is therefore still there with the
+macros in one array. Whether the clock at the macros or the read path itself
+causes it is not known yet. ``make pnr UNIT=kn_data_bank`` writes
+``kn_clock.rpt`` beside ``kn_signoff.rpt`` (syn/kn_data_bank_clock.tcl): the earliest and latest
 clock arrival at the macros and at the flops at both corners, the worst hold
 slack at the macro inputs and the worst setup slack on ``rdata_o``.
 syn/config.mk keeps the flow's CTS arguments.
