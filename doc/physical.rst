@@ -1892,7 +1892,7 @@ not belong to a channel.
      - not measured yet
    * - setup slack on ``rdata_o``, slow corner
      - -482 ps
-     - -330 ps before repair, -173 ps when stopped in repair
+     - -330 ps before repair, -171 ps when stopped in repair
 
 The floorplan figures come from ``make pnr UNIT=kn_data_bank
 PNR_STAGE=floorplan``, which places all 48 macros from the script (the macro
@@ -1910,7 +1910,7 @@ the macro tree from exactly the twelve groups of four (12 leaf buffers, three
 buffers on the path to every macro) and added no delay buffers to balance the
 two trees. Setup repair after the tree then started with all 576 ``rdata_o``
 endpoints failing, the worst by 330 ps at the slow corner with parasitics
-estimated from the placement, and it had reached -173 ps when the run was
+estimated from the placement, and it had reached -171 ps when the run was
 stopped. The setup fault on ``rdata_o`` is therefore still there with the
 macros in one array. Whether the clock at the macros or the read path itself
 causes it is not known yet. ``make pnr UNIT=kn_data_bank`` writes
