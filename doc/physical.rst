@@ -1120,10 +1120,10 @@ macros, so both are flops, twice the bits of the old table.
      - one bank with its queue and command register
      - 26,526 (48)
      - 604.1
-     - not signed off
-     - not signed off
-     - not signed off
-     - not signed off
+     - not signed off, ``rdata_o`` -170.6 at WC in the setup repair after clock tree synthesis (second run)
+     - not reached
+     - not reached
+     - stopped after 43 min, 1.5 GB
      - ``make synth UNIT=kn_data_bank SIZE=layout``
    * - ``kn_data_issue``
      - ``kn_data``
