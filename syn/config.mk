@@ -53,6 +53,12 @@ ifeq ($(KN_UNIT),kn_data_bank)
 export DIE_AREA = 0 0 310 433
 export CORE_AREA = 5 5 305 428
 export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_data_bank_macros.tcl
+# kn_tp_commit has 1,632 pins and about 1,500 cells. At 40% utilization its
+# die edge of 88 um holds only 856 pin positions, so the die is sized for the
+# pins instead.
+else ifeq ($(KN_UNIT),kn_tp_commit)
+export DIE_AREA = 0 0 50 50
+export CORE_AREA = 5 5 45 45
 else
 export CORE_UTILIZATION = 40
 endif
