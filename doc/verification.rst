@@ -234,7 +234,34 @@ A build reads the ``kn_cfg_pkg`` of its size (``rtl/kn_cfg_layout.f`` or ``rtl/k
 
 Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the block in the enclosing model. There ``kn_slice_chk`` samples undriven nets and fails when reset ends, so the full build binds it to ``kn_mshr`` instead (``dv/top/kn_slice_hier_binds.sv``), whose ports carry the same five nets. Every other checker is bound to a unit inside the slice and runs inside the block as usual. The testbench reads only the ports of ``kn_tb_top``, so it does not need to see into the block.
 
-The full-size tests and what each adds are listed with the top-level tests below. The full-size tests were last run on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 36,000 cycles.
+The last full-size run is of the RTL before the age limit of the replay pick, which is the only later change of the design (inside ``kn_replay_q``). It was started from a clean clone with ``make test-full FULL_JOBS=3``; the model build took 52 minutes, and the tests then shared the machine with a full-size synthesis, a layout and several builds, so each simulation got about a fifth of a core. The four tests below finished, all passed, and the others were stopped unfinished when the machine was needed. The all-feature test ran 94,044 cycles, which includes its final clean of all lines (30,824 cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 20 20
+
+   * - full-size test, RTL before the replay pick's age limit
+     - result
+     - CPU seconds
+     - run time
+   * - ``test_two_slices_one_port_full``
+     - passed
+     - 939
+     - 6,673 s
+   * - ``test_hit_mix_strobed_full``
+     - passed, 0.894 lines per cycle (at least 0.85)
+     - 1,617
+     - 7,809 s
+   * - ``test_read_hits_full``
+     - passed, 1.000 lines per cycle (at least 0.95)
+     - 1,591
+     - 2,969 s
+   * - ``test_all_features_full``
+     - passed, every phase, 94,044 cycles
+     - 2,617
+     - 9,749 s
+
+The table after it is of the run before that on older RTL. The full-size tests and what each adds are listed with the top-level tests below. The full-size tests were last run on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 36,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -289,7 +316,7 @@ The full-size tests and what each adds are listed with the top-level tests below
      - 151,839 at the third phase
      - stopped at 3 h 5 min
 
-The same-ID bursts started only when the worker of the all-feature test was freed. The all-feature test was stopped after 3 h 5 min to free the machine, having passed every check of its first three phases; at its rate the six phases take about six hours. It has since been cut to an estimated 103,000 cycles (see Size of the full-size run), and that version has not been run at the full size.
+The same-ID bursts started only when the worker of the all-feature test was freed. The all-feature test was stopped after 3 h 5 min to free the machine, having passed every check of its first three phases; at its rate the six phases take about six hours. It has since been cut to an estimated 103,000 cycles (see Size of the full-size run), and that version passed in the later run above.
 
 ``test_hit_latency_full`` had passed before on an earlier state of the RTL, before the response buffers of ``kn_dist`` became the shared RAMs of ``kn_dist_rsp``, which lie on the read-hit path, with the same 13 cycles.
 
@@ -644,8 +671,8 @@ Every top-level test also makes the checks of every test (see What every test ch
      - passed
    * - ``test_all_features_full``
      - full
-     - the all-feature test at the full size; an expected failure, not strict, until a full-size run has finished
-     - not run at its current size
+     - the all-feature test at the full size
+     - passed on the RTL before the replay pick's age limit (see Sizes)
 
 Unit tests
 ----------
@@ -1272,7 +1299,7 @@ The estimate below takes every step from a run of the full-size case table at th
      - about 103,000 (119,000 at worst)
      -
 
-At the 14.9 cycles per second of the earlier full-size run this is about 1 h 55 min (2 h 13 min at worst), at 30 cycles per second about 57 minutes, and at the slowest rate seen on the loaded machine, 6 cycles per second, about 4 h 45 min. The test keeps its expected-failure mark until a full-size run of this size has finished; it has not been run at the full size.
+At the 14.9 cycles per second of the earlier full-size run this is about 1 h 55 min (2 h 13 min at worst), at 30 cycles per second about 57 minutes, and at the slowest rate seen on the loaded machine, 6 cycles per second, about 4 h 45 min. The run of this size on the RTL before the replay pick's age limit took 94,044 cycles in 9,749 s (9.6 cycles per second, with about a fifth of a core) and 2,617 CPU seconds, and passed.
 
 The table failed at the layout size on seed 21 on the RTL of the merge that added ``test_all_features_full_table_layout``, and the model was at fault. At cycle 20,064 a probe read of line 0x50_0015_3E00 returned a byte that the model did not allow, because it required the byte of a full-line exclusive write of port 1 (ID 0x11, AW at cycle 15,147). Ports 0 and 1 held monitors on the line from exclusive reads, after a read miss had filled it into way 0 just powered up. When port 1's data arrived its monitor held and port 0's partial exclusive write (ID 0x15) had not delivered its data yet, so the model counted port 1's write as performed there and then. Slice 0 then took port 0's write into T3 one cycle ahead of port 1's (cycle 15,159 against 15,160). It passed and cleared both monitors, so port 1's write got OKAY and wrote nothing, an order that *Knighton-LLC interface* leaves free (section "Requests that meet"). The model accepted that OKAY but kept the bytes of the write. It now settles an exclusive write, and makes its monitor clear certain, only at its B, and the model self-test ``test_exclusive_write_issued_first_may_lose_to_a_later_one`` checks both orders. The way power change that ran at the time (0xFFFE to 0xFFFD, cycles 14,318 to 15,272) only placed the line in way 0. With the corrected model the same run passes on that RTL, and the test passes on the current RTL, where the traffic takes other paths and the race does not recur. An earlier failure of the same run, at cycle 10,669, came from the model: it had dropped a line's initial content as overwritten and did not allow it back after a memory write error refused the line's write-back, which is fixed (see Free ordering).
 
@@ -1548,7 +1575,7 @@ The results in this plan come from one run of ``make ci`` on the RTL and testben
 
 These checks have not run on the RTL of this release:
 
-* ``make test-full``. The full-size tests last ran on the RTL before the area changes (see Sizes), and ``test_all_features_full`` has not run at its current size, so it keeps its expected-failure mark (not strict).
+* ``make test-full``. Four full-size tests, the all-feature test among them, passed on the RTL before the age limit of the replay pick, and the other seven last passed on the RTL before the area changes (see Sizes). None has run on the current RTL.
 * ``make gls-top``, which has not run to completion on a ``kn_top`` netlist (*Synthesis and layout*, section "Gate-level check").
 * ``make model``, which is not part of CI. Its last results are in *Protocol models*.
 
