@@ -94,7 +94,7 @@ Layout
 - `make gls` passes on all 22 blocks on the current RTL (13 min). `make gls-top` passes the top-level smoke test on the layout-size kn_top netlist of the RTL before the replay pick's age limit (52 min for the gate-level part, at most 5.1 GB in one process); it was run in two parts on the netlist that its synthesis had just written, not as one uninterrupted command.
 
 Verification
-- The full-size tests (`make test-full`) have not all run on the current RTL. On the RTL before the replay pick's age limit, `test_two_slices_one_port_full` passed, `test_hit_mix_strobed_full` passed at 0.894 lines per cycle and `test_read_hits_full` measured 1.000 (FULL_TESTS_LINE); the others were stopped unfinished, because the shared machine gave each simulation about a seventh of a core (939 CPU seconds in 6,673 s for the two-slice test). The resized full-size all-feature test passed every phase and its final occupancy, probe and invariant checks at cycle 57,076 (about 103,000 estimated) and was then stopped in its final clean of all lines; it keeps its expected-failure mark until it completes.
+- The full-size tests (`make test-full`) have not run on the current RTL. On the RTL before the replay pick's age limit (the one later design change, inside kn_replay_q), `test_two_slices_one_port_full`, `test_hit_mix_strobed_full` (0.894 lines per cycle), `test_read_hits_full` (1.000) and the resized all-feature test `test_all_features_full` (1,200 operations in six phases, 94,044 cycles, 2 h 42 min with 2,617 CPU seconds) passed, and the other seven were stopped unfinished, because the shared machine gave each simulation about a fifth of a core (*Knighton-LLC verification plan*, "Sizes"). Those seven last passed on older RTL, before the area reduction of kn_tagpipe, kn_mshr, kn_mem and kn_dist_port. The all-feature test no longer carries an expected-failure mark.
 - Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 36,000 cycles.
 - `make model` runs the Murphi models with a 300 s limit per model, and on a loaded machine the kn_tagpipe model took 508 s and failed that limit; with `TIME_LIMIT=1500` every model passes.
 - The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
@@ -108,7 +108,7 @@ Verification
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
 - Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries; at the slice's own size the miter passed once, in 26 minutes, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs.
-- CI_TIME_LINE
+- `.ci/run` has not been timed on an idle two-core machine. Under `taskset -c 0,1`, with an empty HOME, on a clean clone of the RTL before the replay pick's age limit and while the other six cores carried synthesis, layout and full-size simulations, it passed in 4,197 s (70 min; test step 49 min 11 s). CI has since gained the three tasks of the replay proof, `test_replay_pick` and the stronger top-level checks, which are not in that figure. On a clean clone of main after the last change to the design and the tests, `.ci/run` with an empty HOME passed in 2,986 s (50 min) on all eight cores of the same loaded machine: 389 tests passed and 1 failed as expected (test step 31 min 46 s), every proof passed, 27 of 30 mutant rows were killed, 1 proved equivalent and 2 waived, with 96.3% of lines and 96.9% of branches covered and every cover bin hit.
 
 Behaviour that *Knighton-LLC interface* allows, and costs
 - A filled MSHR whose retirement waits behind another retirement of the same cycle is counted by neither the replay queue nor the free count until it retires, so its waiter can wake a cycle late.
