@@ -1571,12 +1571,12 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. ``make coverage`` on the same run reported 96.3% of the lines (3,726 of 3,870) and 96.8% of the branches (1,534 of 1,584) of rtl/, against the target of 90%, and a hit in every one of the 318 bins of the 41 cover points, merged from the databases of the 83 top-level tests, so the target passed (see Code coverage and Cover points). Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). ``make mutants-ci`` killed 27 of the 30 mutant rows with their tests, proved row 23 equivalent with its SymbiYosys miter and left rows 8 and 9, both in ``kn_ingress``, to their written waivers. The whole ``make ci`` took 4,197 s. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed.
+The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. ``make coverage`` on the same run reported 96.3% of the lines (3,726 of 3,870) and 96.8% of the branches (1,534 of 1,584) of rtl/, against the target of 90%, and a hit in every one of the 318 bins of the 41 cover points, merged from the databases of the 83 top-level tests, so the target passed (see Code coverage and Cover points). Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). ``make mutants-ci`` killed 27 of the 30 mutant rows with their tests, proved row 23 equivalent with its SymbiYosys miter and left rows 8 and 9, both in ``kn_ingress``, to their written waivers. The whole ``make ci`` took 4,197 s. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed. A later run of ``.ci/run`` with an empty HOME, on a clean clone of main after the age limit of the replay pick, ``test_replay_pick`` and the stronger top-level checks, used all eight cores: its test step ran 390 tests in 31 min 46 s with 389 passes and the same expected failure, ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in every one of the 318 bins of the 41 cover points, ``make formal`` passed all nine tasks (the six above and the ``replay`` backstop, pick and cover tasks), ``make mutants-ci`` gave the same result as above, and the whole run took 2,986 s.
 
 These checks have not run on the RTL of this release:
 
 * ``make test-full``. Four full-size tests, the all-feature test among them, passed on the RTL before the age limit of the replay pick, and the other seven last passed on the RTL before the area changes (see Sizes). None has run on the current RTL.
-* ``make gls-top``, which has not run to completion on a ``kn_top`` netlist (*Synthesis and layout*, section "Gate-level check").
+* ``make gls-top``, which passed on the layout-size ``kn_top`` netlist of the RTL before the age limit of the replay pick, run in two parts (*Synthesis and layout*, section "Gate-level check").
 * ``make model``, which is not part of CI. Its last results are in *Protocol models*.
 
 The status polls were checked against their budgets in two ways. With the budgets of ``dv/top/budget.py``, ``test_all_features_layout`` passed on seeds 11, 12 and 13, and the longest command or power change took 42% of its budget. In a copy of the testbench whose maintenance and power budgets were set to 100 cycles, ``test_maint_walk_internal_share`` failed with ``maintenance wait: STATUS.MAINT_BUSY still 1 at cycle 864 for maintenance clean of all lines started at cycle 762, past its budget of 100 cycles``, and ``test_power_down_under_traffic`` with ``way power wait: STATUS.POWER_BUSY still 1 at cycle 435 for way power change 0xffff to 0x00ff started at cycle 329, past its budget of 100 cycles``, in both cases at the first STATUS read after the budget ran out and well before the watchdog's 4,000 cycles. That copy was not kept.
