@@ -84,7 +84,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 22 block
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
 
 Timing and synthesis
-- The full size has not been synthesized or timed as a whole on the current RTL. A full-size `make synth` of the RTL before the replay pick's age limit spent over 3 h 30 min in its Yosys step on a machine loaded about three times over and was stopped there, before its timing steps. The last full-size kn_top figures are of older RTL (13,136,836 cells, 11,158 macros, 19.9 mm2). Of the units, kn_tagpipe (305.2 ps, T2/T3 split before the MSHR repair) and kn_ingress (226.0 ps) meet 2.35 ns at the full size on their own (`make synth UNIT=... SIZE=full`); kn_dist has not been synthesized at the full size on its own.
+- The full size has not been timed as a whole on the current RTL. A full-size `make synth` of the RTL before the replay pick's age limit finished its Yosys step in 3 h 42 min with a peak of 1.9 GB (about 10.95 million cells with 11,424 macros, 19.67 mm2, against 13,136,836 cells and 19.9 mm2 before the area reduction) on a machine loaded about three times over, and its timing steps were stopped unfinished. Of the units, kn_tagpipe (305.2 ps, T2/T3 split before the MSHR repair) and kn_ingress (226.0 ps) meet 2.35 ns at the full size on their own (`make synth UNIT=... SIZE=full`); kn_dist has not been synthesized at the full size on its own.
 - At the layout size (`make gls-top`, whose synthesis step is `make synth UNIT=kn_top SIZE=layout`, RTL before the replay pick's age limit) every path within the slew limit meets 2.35 ns, the worst by 106.0 ps. Over all paths the worst is -413.4 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered (one gate of kn_ingress drives 36 inputs of kn_tagpipe). With those nets buffered (`make synth-buffered SIZE=layout`, `repair_design` before placement, no wire RC and no timing repair) that path has 839.5 ps, every other path between slice-0 units 270.9 ps or more and between kn_dist parts 399.1 ps, but one path misses by 143.0 ps: `maint_data_pwr_down_o[2]` of kn_maint to `prep_t3_q[0]` of kn_tagpipe, depth 67 after buffering against 46 before. Whether placement and timing repair close it is not known.
 - kn_mshr misses 2.35 ns by 34.4 ps and is 40,129 cells, 129 over the 40,000-cell layout limit (`make synth UNIT=kn_mshr SIZE=layout`), since it holds an MSHR from retiring while a tag repair pass has left its pending way for later. The worst path runs from `tagpipe_mshr_repair_ways_t2_i` through the per-entry way match to the repair record. Two attempts were made (the one-record repair lookup, then the hold); a version that registers the named ways met the clock with 146.6 ps at 41,794 cells but hung three tag-error tests, because a second lookup could set the hold in the cycle of its release.
 - Laid out alone with the 30% port budgets, kn_atomic misses by 246.1 ps on a path that crosses the block from `retire_idx_i` to `match_t2_o` (`make synth UNIT=kn_atomic SIZE=layout`). Inside kn_tagpipe the same logic meets the clock.
