@@ -1566,7 +1566,15 @@ The unit runs took 2,461 s for ``kn_data`` with 1.1 GB, 433 s for
 gates took 937 s with 2.4 GB, and the run with the slices as models 220 s
 with 0.6 GB.
 
-The latest full-size run of ``make synth`` was made on the RTL before the
+A full-size ``make synth`` of the RTL before the age limit of the replay pick
+finished its Yosys step in 3 hours 42 minutes with a peak of 1.9 GB, nearly all
+of it in the ABC runs of the units, on a machine loaded about three times over.
+Its netlist is about 10.95 million cells with 11,424 macros (6,144
+fakeram7_256x256, 4,516 fakeregfile_128x64 and 764 fakeregfile_64x64) and
+19.67 mm2 (synth_stat.txt of that run). Its timing steps were stopped
+unfinished, so the table below is still of older RTL.
+
+The full-size timing run before that was made on the RTL before the
 latest area changes (the ``kn_tagpipe`` monitor compares, the ``kn_mshr``
 record copies, the ``kn_mem`` W path, the ``kn_dist_port`` reduction, the
 registered ``kn_dist_rsp`` writes and the RAM mapping rule). Yosys took 2 hours
