@@ -1130,11 +1130,11 @@ macros, so both are flops, twice the bits of the old table.
      - bank issue
      - 2,231 (0)
      - 3.0
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_data_issue SIZE=layout``
+     - -57.2 / 458.2, not signed off (first run, ``issue_rec_o`` outputs under the 30% port budget)
+     - 32.0 / 29.0
+     - 0, 0
+     - 23 min, 3.1 GB
+     - ``make synth UNIT=kn_data_issue SIZE=layout``, ``make pnr UNIT=kn_data_issue``
    * - ``kn_data_port``
      - ``kn_data``
      - bank commands, ``kn_data_row_enc``
