@@ -1,5 +1,8 @@
 // Checker bind of the replay queue
-bind kn_replay_q kn_replay_q_chk u_kn_replay_q_chk (
+bind kn_replay_q kn_replay_q_chk #(
+    .BACKSTOP     (BACKSTOP),
+    .STARVE_PASSES(STARVE_PASSES)
+) u_kn_replay_q_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .push_i              (push_i),
