@@ -186,7 +186,7 @@ Partition accounting
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 400 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 401 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -204,7 +204,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - ``make test`` (CI)
    * - unit tests
      - ``dv/unit``
-     - 171
+     - 172
      - the unit sizes listed below
      - ``make test`` (CI)
    * - top-level tests
@@ -223,7 +223,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 389 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. In the CI run named under Status, 388 of them passed and one, marked as a strict expected failure, failed as expected.
+``make test`` runs ``pytest -m "not full" dv``, which is 390 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran all 390, with 389 passes and the same expected failure.
 
 Sizes
 -----
@@ -677,7 +677,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_replay_pick`` was added after that run and passed in the later ``.ci/run`` named there.
 
 .. list-table::
    :header-rows: 1
@@ -974,7 +974,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_replay_pick``
      - kn_replay_q alone
      - five older entries replay and are woken again at once while a younger entry is woken: the younger entry is offered before it has been passed over more than 23 times (the bound of *Knighton-LLC microarchitecture*, section "Replay"); it fails on the oldest-first pick without the age limit
-     - passed (not yet in a CI run)
+     - passed (in the later ``.ci/run`` of Status)
    * - ``test_tagpipe[basic_policy]``
      - NUM_SETS 16
      - reads, full and partial writes, atomics, an I/O write, a stash and no-allocate requests on a few lines, every commit against the reference, then the occupancy counters
