@@ -1191,7 +1191,7 @@ Reference model self-tests
 Netlist test
 ------------
 
-``syn/gls_top.py`` holds ``test_smoke_every_port_every_slice_netlist``, which runs the cocotb test ``smoke_every_port_every_slice`` on the synthesized layout-size ``kn_top`` netlist in Verilator, with the checkers left out because the netlist has none of their signals. ``make gls-top`` synthesizes the netlist, builds the model and runs it. It has not run to completion on a ``kn_top`` netlist (*Synthesis and layout*, section "Gate-level check"). The per-block netlist checks from X in Icarus (``make gls``) are runs of the flow, not pytest tests, and are described there too.
+``syn/gls_top.py`` holds ``test_smoke_every_port_every_slice_netlist``, which runs the cocotb test ``smoke_every_port_every_slice`` on the synthesized layout-size ``kn_top`` netlist in Verilator, with the checkers left out because the netlist has none of their signals. ``make gls-top`` synthesizes the netlist, builds the model and runs it. It passed on the layout-size ``kn_top`` netlist of the RTL before the age limit of the replay pick, run in two parts (*Synthesis and layout*, section "Gate-level check"). The per-block netlist checks from X in Icarus (``make gls``) are runs of the flow, not pytest tests, and are described there too.
 
 Invariants
 ==========
