@@ -261,7 +261,7 @@ The last full-size run is of the RTL before the age limit of the replay pick, wh
      - 2,617
      - 9,749 s
 
-The table after it is of the run before that on older RTL. The full-size tests and what each adds are listed with the top-level tests below. The full-size tests were last run on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 36,000 cycles.
+The table after it is of the run before that on older RTL. The full-size tests and what each adds are listed with the top-level tests below. The full-size tests were last run on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 35,000 cycles.
 
 .. list-table::
    :header-rows: 1
