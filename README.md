@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the full-size tests have run only in part on the current RTL (see known issues) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the full-size tests have not run on the current RTL (see known issues) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage, read-modify-write row locks, 8-entry response FIFOs | built and tested |
