@@ -31,24 +31,24 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The figures come from the layout build (2 request ports, 2 slices of 256 sets) on the current RTL, except the rows marked full size (10 request ports, 16 slices of 2,048 sets), which name the RTL they ran on, with the memory models at 80 cycles for reads and writes and no bandwidth limit.
+The layout-size figures of the top-level tests (2 request ports, 2 slices of 256 sets) come from `make test` in the CI run of *Knighton-LLC verification plan*, section "Status", on the RTL before the replay pick's age limit. The later `.ci/run` on the RTL with the age limit passed the same tests, each of which fails when its target is missed, but its figures were not recorded. The rows marked full size (10 request ports, 16 slices of 2,048 sets) name the RTL they ran on. The memory models answer reads and writes in 80 cycles with no bandwidth limit.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-top` (test_read_hits) |
-| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.905 | `make test-top` (test_hit_mix_strobed) |
-| one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test-top` (test_full_line_write_stream) |
-| streaming misses, clean victims | >= 0.70 lines/cycle | 0.718 | `make test-top` (test_miss_stream_clean) |
-| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.707 | `make test-top` (test_miss_stream_clean_with_hits) |
-| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.703 | `make test-top` (test_miss_stream_dirty) |
-| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 13 | `make test-top` (test_hit_latency) |
+| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test` (test_read_hits) |
+| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.905 | `make test` (test_hit_mix_strobed) |
+| one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test` (test_full_line_write_stream) |
+| streaming misses, clean victims | >= 0.70 lines/cycle | 0.718 | `make test` (test_miss_stream_clean) |
+| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.708 | `make test` (test_miss_stream_clean_with_hits) |
+| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.703 | `make test` (test_miss_stream_dirty) |
+| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 13 | `make test` (test_hit_latency) |
 | read-hit throughput, full size, eight core ports into one slice, 20,000 cycles (RTL before the replay pick's age limit) | >= 0.95 lines/cycle | 1.000 | `make test-full` (test_read_hits_full) |
 | 2:1 read:write hit mix, full size, seven reading core ports and one writing (RTL before the replay pick's age limit) | >= 0.85 lines/cycle | 0.894 | `make test-full` (test_hit_mix_strobed_full) |
 | streaming misses, clean victims, full size (older RTL, before the area reduction of kn_tagpipe, kn_mshr, kn_mem and kn_dist_port) | >= 0.70 lines/cycle | 0.726 | `make test-full` (test_miss_stream_clean_full) |
 | streaming misses, dirty victims, full size (older RTL, as above) | >= 0.50 lines/cycle | 0.697 | `make test-full` (test_miss_stream_dirty_full) |
 | unloaded read-hit latency, full size, worst of 10 ports and 16 slices (older RTL, as above) | <= 14 cycles | 13 | `make test-full` (test_hit_latency_full) |
-| partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test-top` (test_partition_isolation) |
-| MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` (dv/unit/mshr_mem test_reuse_period) |
+| partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test` (test_partition_isolation) |
+| MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` (test_mshr_mem[test_reuse_period]) |
 
 ## Layout blocks
 
