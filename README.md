@@ -99,7 +99,7 @@ Verification
 - `make model` runs the Murphi models with a 300 s limit per model, and on a loaded machine the kn_tagpipe model took 508 s and failed that limit; with `TIME_LIMIT=1500` every model passes.
 - The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is reasoned, not proved: the MSHR proof never names a way, and a hold left for a later repair pass is released only by that pass, which goes through the replay queue. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. A repair write could in a very rare case release an entry that was reallocated after its record was returned.
-- The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
+- The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
 - A stash hit checks the stash quota of the stash's own partition but raises the stash occupancy of the line's partition, so a partition can go over its stash quota through stash hits of other partitions on its lines. `a_stash_within_quota` covers only the stash's own partition. Found by reading the design against *Knighton-LLC interface*; no test.
 - Twelve findings of *Design review* have no test of their own (state "no test" there). Eleven were found by reading and judged not to be faults; the twelfth is a fix, the round-robin pick of fill-error invalidations, which no test runs against a slow ingress.
