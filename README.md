@@ -106,7 +106,7 @@ Verification
 - `test_partition_isolation` measures a hit rate of 1.000 both alone and beside the stream, so its 2-point limit is never approached.
 - No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
-- Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries; at the slice's own size the miter passed once, in 26 minutes, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
+- Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries; at the slice's own size the miter passed once, in 26 minutes, too long for CI, on kn_mem_wr before its W FIFO was removed. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs.
 - `.ci/run` has not been timed on an idle two-core machine. Under `taskset -c 0,1`, with an empty HOME, on a clean clone of the RTL before the replay pick's age limit and while the other six cores carried synthesis, layout and full-size simulations, it passed in 4,197 s (70 min; test step 49 min 11 s). CI has since gained the three tasks of the replay proof, `test_replay_pick` and the stronger top-level checks, which are not in that figure. On a clean clone of main after the last change to the design and the tests, `.ci/run` with an empty HOME passed in 2,986 s (50 min) on all eight cores of the same loaded machine: 389 tests passed and 1 failed as expected (test step 31 min 46 s), every proof passed, 27 of 30 mutant rows were killed, 1 proved equivalent and 2 waived, with 96.3% of lines and 96.9% of branches covered and every cover bin hit.
 
