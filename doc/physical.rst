@@ -1979,9 +1979,10 @@ depth 64), at least 206.2 ps between two units of slice 0 and at least
 515.9 ps between two parts of ``kn_dist``. It took 17 minutes with a peak of
 3.7 GB.
 
-The full-size netlist has not been timed this way. A full-size synthesis
-of that RTL was stopped during its Yosys step to free memory for a layout,
-and the RTL has changed since, so there is no full-size netlist to time yet.
+The full-size netlist has not been timed this way. The full-size synthesis
+of that RTL finished its Yosys step, but its timing steps, which come first,
+were stopped unfinished (section "Timing of kn_top"), and the RTL has changed
+since.
 
 Open issues
 ~~~~~~~~~~~
@@ -2140,8 +2141,8 @@ fakeram7_256x256, 4,506 fakeregfile_128x64 and 364 fakeregfile_64x64), and
 20.1 mm2 of cells and macros, of which 18.2 mm2 are macros. OpenROAD then
 linked the 117 MB netlist into one flat database, and that step was killed at
 18 GB. The timing step of "Timing kn_top" replaces that link, and its first
-run on this netlist is described under "Timing of kn_top". Apart from ``kn_csr``, ``kn_maint``, ``kn_dist_port`` and the
-read-line ``kn_dist_rsp`` the units were not synthesized at the full size on
+run on this netlist is described under "Timing of kn_top". Apart from ``kn_csr``, ``kn_maint``, ``kn_ingress``, ``kn_tagpipe``, ``kn_dist_port`` and the
+read-line ``kn_dist_rsp`` (table "Synthesis at the full size") the units were not synthesized at the full size on
 their own.
 
 ``make pnr`` is signed off for ``kn_maint``, ``kn_csr``, ``kn_tp_commit`` and
