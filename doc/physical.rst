@@ -2004,8 +2004,8 @@ Only ``kn_csr``, ``kn_maint``, ``kn_ingress`` and the response buffer part
 a machine loaded about three times over). ``kn_dist_port`` has not been laid
 out yet. The second layout of ``kn_dist_rsp``, on the registered-write RTL,
 passed clock tree synthesis with no setup violation, where hold repair cleared
-all 970 hold endpoints with 2,879 buffers, and it was still in detailed
-routing when these results were collected, so it has no sign-off. The first layout of
+all 970 hold endpoints with 2,879 buffers, and it is signed off (table
+"Layout blocks at the layout size"). The first layout of
 ``kn_data_bank`` (``make pnr UNIT=kn_data_bank``, 3 hours 40 minutes on a
 loaded machine, peak 1.9 GB) stopped at clock tree synthesis. Hold repair reached its
 buffer limit after 10,481 buffers and left 420 ps of hold violation at the
@@ -2013,10 +2013,11 @@ write data pins of the way RAM macros, which the bank command register drives
 directly (778 ps and 2,041 violating endpoints before repair). Setup repair
 left -482 ps on ``rdata_o``, from the macro outputs through the way
 multiplexer to the port. The clock tree behind both faults is described in
-"Clock tree of kn_data_bank" below. It is not fixed yet, and the layout has
-not been run again. The other units are
-laid out as their blocks (section "Layout blocks"), of which ``kn_mem_wr`` is
-still refused for its size. The largest contributors of
+"Clock tree of kn_data_bank" below. It is not fixed yet. A second layout,
+with the macros placed as one array, was stopped in the setup repair after
+clock tree synthesis (same section). The other units are
+laid out as their blocks (section "Layout blocks"), of which ``kn_mshr`` and
+``kn_mem_wr`` are still refused for their size. The largest contributors of
 the units over the limit are flop tables that could be RAMs or could be shared:
 
 .. list-table::
