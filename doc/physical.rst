@@ -1980,8 +1980,8 @@ depth 64), at least 206.2 ps between two units of slice 0 and at least
 3.7 GB.
 
 The full-size netlist has not been timed this way. The full-size synthesis
-of that RTL finished its Yosys step, but its timing steps, which come first,
-were stopped unfinished (section "Timing of kn_top"), and the RTL has changed
+of that RTL finished its Yosys step, but its timing steps, which run before
+this one, were stopped unfinished (section "Timing of kn_top"), and the RTL has changed
 since.
 
 Open issues
