@@ -293,7 +293,7 @@ A third review walked the later changes to *Knighton-LLC microarchitecture* and 
 Review of the fault fixes and the data path timing change
 =========================================================
 
-A fourth review walked the RTL changes made after the third review against *Knighton-LLC interface* and *Knighton-LLC microarchitecture*. It covered the replay queue's wakes after failed fills and on the response counts, the deferred monitor set held per MSHR with its pair replay, the reservations and T3 order corrections taken from the order matrix, the T3 free count of ``kn_mshr`` with the entry retiring in that cycle, the retiring head of the fill queue, the acknowledgement entry kept for the fill merge, the fill pick from registered state with the bank write data loaded on every pick, the queue heads judged apart from the T5 operation, the tag-only line address in the bank queues and stages, and the unit constraint that references the port delays to a register's clock pin. The cases below were walked cycle by cycle through the RTL as merged, and none of them gave a fault, so no change here waits for a fix and the README lists none. No synthesis, layout, proof or mutant run was made for this review. The constraint change was read only, and whether its single reference pin stays within the 30 ps minimum delay depends on the skew of a clock tree that has not been built for the units concerned. One behaviour changed without a fault: a miss that replays on a full MSHR table for the first time reaches the reservation one cycle later than it did with ages, so a younger miss can take an entry freed in that cycle, and the waiter keeps the next one. No new test was written, because no case failed. On the merged RTL the throughput and latency tests of ``test_perf`` gave the figures that the README lists, and the top-level tests of the third review's cases 2, 4 and 5 (``test_fill_errors_mshr_full``, ``test_merge_walk_beside_locked_row``, ``test_exclusive_miss_then_hit_same_id``), then still marked as expected failures, passed. Runs of the random tests on seeds outside the test list also passed on the merged RTL: ``all_features`` at the layout size on seeds 41, 42 and 43, ``random_hot_lines`` on seed 42 and ``random_long`` on seed 44.
+A fourth review walked the RTL changes made after the third review against *Knighton-LLC interface* and *Knighton-LLC microarchitecture*. It covered the replay queue's wakes after failed fills and on the response counts, the deferred monitor set held per MSHR with its pair replay, the reservations and T3 order corrections taken from the order matrix, the T3 free count of ``kn_mshr`` with the entry retiring in that cycle, the retiring head of the fill queue, the acknowledgement entry kept for the fill merge, the fill pick from registered state with the bank write data loaded on every pick, the queue heads judged apart from the T5 operation, the tag-only line address in the bank queues and stages, and the unit constraint that references the port delays to a register's clock pin. The cases below were walked cycle by cycle through the RTL as merged, and none of them gave a fault, so no change here waits for a fix and the README lists none. No synthesis, layout, proof or mutant run was made for this review. The constraint change was read only, and whether its single reference pin stays within the 30 ps minimum delay depends on the skew of a clock tree that has not been built for the units concerned. One behaviour changed without a fault: a miss that replays on a full MSHR table for the first time reaches the reservation one cycle later than it did with ages, so a younger miss can take an entry freed in that cycle, and the waiter keeps the next one. No new test was written, because no case failed. On the merged RTL the throughput and latency tests of ``test_perf`` met every target (``pytest dv/top/test_perf.py -k "not full"``: 1.000 lines per cycle for read hits, 0.905 for the hit mix, 0.718 for clean-victim misses, 0.707 with hits mixed in, 0.695 for dirty-victim misses and 13 cycles of read-hit latency), and the top-level tests of the third review's cases 2, 4 and 5 (``test_fill_errors_mshr_full``, ``test_merge_walk_beside_locked_row``, ``test_exclusive_miss_then_hit_same_id``), then still marked as expected failures, passed. Runs of the random tests on seeds outside the test list also passed on the merged RTL: ``all_features`` at the layout size on seeds 41, 42 and 43, ``random_hot_lines`` on seed 42 and ``random_long`` on seed 44.
 
 .. list-table::
    :header-rows: 1
