@@ -1,14 +1,23 @@
 """Throughput and latency targets of the specification, each written to figures.json."""
 
+from bisect import bisect_right
+
 import cocotb
 from cocotb.triggers import RisingEdge
 
+import kn_cases
 from model import Hint, user
 from top.env import KnTb
 from top.memory import Timing
 from top.stimulus import FULL, lines_of_slice, random_line
 
 WINDOW = 20_000
+IN_FLIGHT = kn_cases.load("top_perf")
+RETAIN = user(hint=Hint.RETAIN)
+# Misses a slice keeps in flight, one per MSHR and memory read ID
+MSHRS = 64
+# Dirty evictions a slice keeps in flight
+WRITE_BACKS = 32
 
 
 def rate(times, start, length):
@@ -206,3 +215,200 @@ async def full_line_write_stream(dut):
     value = len(times) / (times[-1] - times[0] + 1)
     await conclude(tb, "full_line_write_lines_per_cycle", value, 0.5,
                    f"one-port full-line write stream {value:.3f} lines per cycle, target 0.5")
+
+
+class MemoryPortInFlight:
+    """Handshake cycles of one memory port, sampled at the clock edge as the scoreboard samples them."""
+
+    def __init__(self, tb, index):
+        self.tb = tb
+        self.index = index
+        self.sig = tb.m_sig[index]
+        self.clear()
+
+    def clear(self):
+        """Start a new record; nothing may be in flight at the port."""
+        self.cycles = {name: [] for name in ("aw", "w", "b", "ar", "r")}
+        self.aw_lines = []
+        self.w_strobes = []
+
+    async def run(self):
+        tb = self.tb
+        bit = 1 << self.index
+        while True:
+            await RisingEdge(tb.dut.clk)
+            if not tb.dut.rst_n.value:
+                continue
+            now = tb.now()
+            for name in self.cycles:
+                if int(tb.fire[f"m_{name}"].value) & bit:
+                    self.cycles[name].append(now)
+                    if name == "aw":
+                        self.aw_lines.append(int(self.sig["awaddr"].value))
+                    elif name == "w":
+                        self.w_strobes.append(int(self.sig["wstrb"].value))
+
+    def count(self, name, cycle):
+        """Handshakes of a channel up to and including `cycle`."""
+        return bisect_right(self.cycles[name], cycle)
+
+    def in_flight(self, opened, closed, cycle):
+        return self.count(opened, cycle) - self.count(closed, cycle)
+
+    def most(self, opened, closed, first, last):
+        """The most transactions between their `opened` and `closed` handshakes at once in [first, last]."""
+        events = {first} | {c for c in self.cycles[opened] + self.cycles[closed] if first <= c <= last}
+        return max(self.in_flight(opened, closed, cycle) for cycle in events)
+
+
+def evictions_in_flight(misses, port, first, last):
+    """The most dirty evictions known to be in flight at once in [first, last].
+
+    Each miss evicts one dirty line when it commits, before it is answered,
+    and each write-back AW belongs to an eviction, so the larger of the two
+    counts is a lower bound of the evictions started. An eviction ends with
+    the B of its write-back.
+    """
+    answered = sorted(item.done for item in misses)
+    events = {first} | {c for c in answered + port.cycles["aw"] + port.cycles["b"] if first <= c <= last}
+    most = 0
+    for cycle in events:
+        started = max(bisect_right(answered, cycle), port.count("aw", cycle))
+        most = max(most, started - port.count("b", cycle))
+    return most
+
+
+def _hold(memory, channel):
+    """The memory keeps WREADY or BVALID low until released."""
+    if channel == "w":
+        memory.set_stall(0.0, hold_w=True)
+    else:
+        memory.write_if.b_channel.pause = True
+
+
+@cocotb.test()
+async def dirty_evictions_in_flight(dut):
+    """Read misses that evict dirty lines while the memory holds W, and then B.
+
+    Every set used is full of lines written at RRPV 2, and the misses insert
+    at RRPV 0, so every victim is one of the written lines and every memory
+    write of the slice is the write-back of a dirty eviction. With W held the
+    write-backs wait in the write-back buffer, where the memory port need not
+    show them on AW, so we count evictions from the misses answered as well.
+    With B held they wait for their responses in the write-tracking table.
+    """
+    case = IN_FLIGHT["dirty_evictions_in_flight"]
+    tb = KnTb(dut, timing=Timing(read_latency=case["read_latency"], write_latency=case["write_latency"]),
+              stall_limit=20000)
+    await tb.start()
+    cfg = tb.cfg
+    target = case["slice"]
+    memory = tb.memories[target]
+    sets = range(case["sets"])
+    resident = [cfg.lines_in_set(target, set_index, 16, first_tag=case["resident_tag"]) for set_index in sets]
+    await warm(tb, tb.ports[0], [addr for group in resident for addr in group])
+    dirty = {addr for group in resident for addr in group}
+
+    port = MemoryPortInFlight(tb, target)
+    watcher = cocotb.start_soon(port.run())
+    results = {}
+    problems = []
+    first_tag = case["stream_tag"]
+    for phase in ("w", "b"):
+        per_set = case["misses_per_set"][f"{phase}_held"]
+        groups = [cfg.lines_in_set(target, set_index, per_set, first_tag=first_tag) for set_index in sets]
+        first_tag = max(cfg.tag_of(addr) for group in groups for addr in group) + 1
+        stream = [group[k] for k in range(per_set) for group in groups]
+
+        await tb.drain()
+        port.clear()
+        _hold(memory, phase)
+        held = tb.now()
+        pending = [tb.ports[index % cfg.num_ports].read_nowait(addr, arid=index % 32, user=RETAIN)
+                   for index, addr in enumerate(stream)]
+        await tb.cycles(case["hold_cycles"])
+        released = tb.now()
+        memory.set_stall(0.0)
+        for item in pending:
+            await item.wait()
+        await tb.drain()
+
+        # Measured while the channel was held
+        write_backs = port.aw_lines
+        results[phase] = {"misses": len(stream), "write_backs": len(write_backs),
+                          "hold": [held, released],
+                          "most_evictions_in_flight": evictions_in_flight(pending, port, held, released),
+                          "most_memory_writes_in_flight": port.most("aw", "b", held, released),
+                          "most_waiting_for_w": port.most("aw", "w", held, released)}
+        summary = results[phase]
+        dut._log.info(f"{phase.upper()} held for {case['hold_cycles']} cycles: {len(stream)} misses, "
+                      f"at most {summary['most_evictions_in_flight']} dirty evictions in flight, "
+                      f"{summary['most_memory_writes_in_flight']} memory writes in flight (AW to B) "
+                      f"and {summary['most_waiting_for_w']} waiting for W; "
+                      f"{len(write_backs)} dirty write-backs in all")
+        strays = [hex(addr) for addr in write_backs if addr not in dirty]
+        if strays:
+            problems.append(f"{phase} held: memory writes of lines that were not dirty: {strays[:4]}")
+        if not len(set(write_backs)) == len(write_backs) == len(stream):
+            problems.append(f"{phase} held: {len(write_backs)} write-backs of {len(set(write_backs))} lines "
+                            f"for {len(stream)} misses that each evict one dirty line")
+        partial = [hex(strb) for strb in port.w_strobes if strb != FULL]
+        if partial:
+            problems.append(f"{phase} held: write-backs with strobes cleared: {partial[:4]}")
+        dirty -= set(write_backs)
+    watcher.cancel()
+    tb.checks["dirty_evictions_in_flight"] = results
+
+    ok = [finish_figure(tb, f"dirty_evictions_in_flight_{phase}_held",
+                        results[phase]["most_evictions_in_flight"], WRITE_BACKS)
+          for phase in ("w", "b")]
+    backstop = await replay_backstop(tb)
+    await tb.finish()
+    assert not problems, "; ".join(problems)
+    assert all(ok), (f"dirty evictions in flight in one slice: {results['w']['most_evictions_in_flight']} "
+                     f"with W held and {results['b']['most_evictions_in_flight']} with B held, "
+                     f"target {WRITE_BACKS}")
+    assert backstop is None, backstop
+
+
+@cocotb.test()
+async def misses_in_flight(dut):
+    """Read misses to one slice against a memory slow enough that 64 must be outstanding."""
+    case = IN_FLIGHT["misses_in_flight"]
+    tb = KnTb(dut, timing=Timing(read_latency=case["read_latency"], write_latency=case["write_latency"]),
+              stall_limit=20000)
+    await tb.start()
+    cfg = tb.cfg
+    target = case["slice"]
+    lines = lines_of_slice(cfg, target, case["misses"], start=case["start"])
+    port = MemoryPortInFlight(tb, target)
+    watcher = cocotb.start_soon(port.run())
+    tb.mem_latency["read"].clear()
+    start = tb.now()
+    pending = [tb.ports[index % cfg.num_ports].read_nowait(addr, arid=index % 32)
+               for index, addr in enumerate(lines)]
+    for item in pending:
+        await item.wait()
+    await tb.drain()
+    watcher.cancel()
+
+    reads = port.cycles["ar"]
+    most = port.most("ar", "r", start, tb.now())
+    # From the first cycle with that many reads out to the last memory read, misses were waiting
+    first = next(cycle for cycle in reads if port.in_flight("ar", "r", cycle) == most)
+    window = [port.in_flight("ar", "r", cycle) for cycle in range(first, reads[-1] + 1)]
+    summary = {"misses": len(lines), "memory_reads": len(reads), "most_in_flight": most,
+               "cycles_at_most": window.count(most), "window_cycles": len(window),
+               "mean_in_flight": round(sum(window) / len(window), 2)}
+    tb.checks["misses_in_flight"] = summary
+    dut._log.info(f"{len(lines)} read misses, memory at {case['read_latency']} cycles: at most {most} reads "
+                  f"in flight, {summary['cycles_at_most']} of {summary['window_cycles']} cycles at that "
+                  f"while misses waited, {summary['mean_in_flight']} on average")
+    lowest = min(tb.mem_latency["read"])
+    assert lowest == case["read_latency"], (
+        f"memory model answered in {lowest} cycles, set to {case['read_latency']}")
+    assert len(reads) == len(lines), f"{len(reads)} memory reads for {len(lines)} misses"
+    # No more than the 64 read IDs of a memory port (*Knighton-LLC interface*, section "Memory ports")
+    assert most <= MSHRS, f"{most} memory reads in flight, the memory port allows {MSHRS}"
+    await conclude(tb, "misses_in_flight", most, MSHRS,
+                   f"misses in flight at one memory port: {most}, target {MSHRS}")

@@ -66,3 +66,11 @@ def test_miss_stream_dirty():
 
 def test_hit_latency():
     measure("hit_latency")
+
+
+def test_dirty_evictions_in_flight():
+    measure("dirty_evictions_in_flight")
+
+
+def test_misses_in_flight():
+    measure("misses_in_flight")
