@@ -91,6 +91,8 @@ The inputs that the tests read are kept apart from the code in ``dv/tests/cases`
      - the strobes and the port-error shapes of the burst tests
    * - ``top_power.toml``
      - the WAY_POWER sequences of the directed power tests
+   * - ``top_perf.toml``
+     - slice, sets, tags, memory latencies, hold time and miss counts of the two in-flight measurements
    * - ``unit_common.toml``, ``unit_csr.toml``, ``unit_data.toml``, ``unit_dist.toml``, ``unit_ingress.toml``, ``unit_maint.toml``, ``unit_mshr_mem.toml``, ``unit_tagpipe.toml``
      - sizes, parameter tables and per-test seeds of the unit tests
 
@@ -186,7 +188,7 @@ Partition accounting
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 401 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 403 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -209,7 +211,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 83
+     - 85
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -223,7 +225,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 390 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran all 390, with 389 passes and the same expected failure.
+``make test`` runs ``pytest -m "not full" dv``, which is 392 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran the 390 tests of its time, with 389 passes and the same expected failure. ``test_dirty_evictions_in_flight`` and ``test_misses_in_flight`` came after both runs and have run on their own (see Performance).
 
 Sizes
 -----
@@ -609,6 +611,14 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - the throughput and latency targets, and MON_REPLAY_BACKSTOP 0 in every slice after the measurement (see Performance)
      - passed (7)
+   * - ``test_dirty_evictions_in_flight``
+     - layout
+     - 64 sets of slice 0 filled with dirty lines, then read misses that each evict one of them while memory holds W for 500 cycles, and again while it holds B: at least 32 dirty evictions in flight in both phases, every memory write a full-strobe write-back of a distinct dirty line, one per miss, and MON_REPLAY_BACKSTOP 0 (see Performance)
+     - passed on its own
+   * - ``test_misses_in_flight``
+     - layout
+     - 320 read misses to slice 0 from both ports with a 400-cycle memory: 64 memory reads in flight and never more, the memory's read latency checked as 400 cycles, and MON_REPLAY_BACKSTOP 0 (see Performance)
+     - passed on its own
    * - ``test_read_hits_full``
      - full
      - read hits from the eight core ports into slice 0, one offered per cycle, over 20,000 cycles, against 0.95
@@ -1414,7 +1424,7 @@ The result column gives the bins hit in the CI run named under Status, from the 
      - 7 of 7 hit, fewest 61 (fill_error)
    * - ``top.replay.condition``
      - fill_merge_closing, line_rmw_in_flight, mshr_table_full, response_fifo_pressure, secondary_list_full, tracked_memory_write, victim_row_rmw_locked, write_back_buffer_full, write_behind_no_allocate_read, write_tracking_full (10)
-     - the condition that forces the replay: a 64th memory read of a slice while a request of that slice waits for a line with no read, a ninth request joining one fill, a request within 3 cycles of its line's memory R, a write while a fill started by a no-allocate read is outstanding, 32 memory AWs of a slice waiting for W or 32 no-allocate write-arounds of a slice held at once, 64 memory writes of a slice outstanding, a read while the port has reads in two slices and RREADY is throttled, a request within 8 cycles of a partial write to its line, a request to another line of the set within 8 cycles of a partial write, and a request while a memory write of its line is outstanding
+     - the condition that forces the replay: a 64th memory read of a slice while a request of that slice waits for a line with no read, a ninth request joining one fill, a request within 3 cycles of its line's memory R, a write while a fill started by a no-allocate read is outstanding, 32 memory AWs of a slice waiting for W, 32 no-allocate write-arounds of a slice held at once or 32 dirty evictions held while memory holds W (``test_dirty_evictions_in_flight``), 64 memory writes of a slice outstanding, a read while the port has reads in two slices and RREADY is throttled, a request within 8 cycles of a partial write to its line, a request to another line of the set within 8 cycles of a partial write, and a request while a memory write of its line is outstanding
      - 10 of 10 hit, fewest 1 (write_back_buffer_full)
    * - ``top.hazard.review_case``
      - 10_clean_with_memory_writes_outstanding, 11_tag_error_pending_way, 14_misses_at_quota, 15_one_port_two_slices, 1_same_line_misses, 3_partial_write_then_evicting_miss, 4_exclusive_writes_two_ports, 5_read_of_line_during_write_back, 6_regulated_misses_beside_hits, 7_read_in_write_around_window, 8_fill_error_many_requesters, 9_partial_write_miss_fill_error (12)
@@ -1563,10 +1573,20 @@ The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation`
      - hit-rate drop of an 8-way partition at 75% of its ways while another partition streams misses
      - at most 2 points
      - 0.0 points (``make test``), hit rates 1.000 alone and 1.000 beside the stream
+   * - ``test_dirty_evictions_in_flight``
+     - dirty evictions of one slice in flight at once, while memory holds W and then B for 500 cycles, memory 80 cycles otherwise
+     - at least 32
+     - 32 with W held, 64 with B held (``make test``, the test run on its own)
+   * - ``test_misses_in_flight``
+     - memory reads of one slice in flight at once, memory 400 cycles
+     - 64
+     - 64 (``make test``, the test run on its own)
 
 The miss streams first fill the slice with resident lines (clean or dirty) and then read new lines with the retain hint, which inserts them at RRPV 0, so every victim of the stream is a resident line.
 
-MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the eight tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
+The two in-flight tests count at the memory port of slice 0. A memory read is in flight from its AR handshake to its R handshake, and 64 is also the most that a memory port may have (*Knighton-LLC interface*, section "Memory ports"), so ``test_misses_in_flight`` requires exactly 64. It also records in ``build/misses_in_flight/checks.json`` how many cycles had 64 reads out between the first such cycle and the last memory read (1,349 of 1,633, 62.75 on average). ``test_dirty_evictions_in_flight`` fills the sets with dirty lines at RRPV 2, so every miss evicts one of them, and an eviction is in flight from the miss until the B of its write-back. While W is held the slice presents only one write-back on AW and keeps the others in its write-back buffer, so the count of evictions started is the larger of the misses answered and the write-back AWs accepted. That phase measured 32 evictions with only one memory write visible at the port, and the B phase 64 memory writes in flight. The test samples the ``write_back_buffer_full`` cover bin when the W phase reaches 32, because the port observer cannot see that buffer fill with evictions.
+
+MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the ten tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
 
 Status
 ======

@@ -7,6 +7,7 @@ from cocotb.triggers import RisingEdge
 
 import kn_cases
 from model import Hint, user
+from top import coverage
 from top.env import KnTb
 from top.memory import Timing
 from top.stimulus import FULL, lines_of_slice, random_line
@@ -357,6 +358,10 @@ async def dirty_evictions_in_flight(dut):
             problems.append(f"{phase} held: write-backs with strobes cleared: {partial[:4]}")
         dirty -= set(write_backs)
     watcher.cancel()
+    # The slice shows one write-back on AW at a time while W is held, so the
+    # port observer never sees this buffer full
+    if results["w"]["most_evictions_in_flight"] >= coverage.WRITE_BACK_ENTRIES:
+        coverage.sample_replay("write_back_buffer_full")
     tb.checks["dirty_evictions_in_flight"] = results
 
     ok = [finish_figure(tb, f"dirty_evictions_in_flight_{phase}_held",

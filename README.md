@@ -42,6 +42,8 @@ The layout-size figures of the top-level tests (2 request ports, 2 slices of 256
 | streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.708 | `make test` (test_miss_stream_clean_with_hits) |
 | streaming misses, dirty victims | >= 0.50 lines/cycle | 0.703 | `make test` (test_miss_stream_dirty) |
 | unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 13 | `make test` (test_hit_latency) |
+| dirty evictions in flight, one slice, memory holding W and then B for 500 cycles | >= 32 | 32 with W held, 64 with B held (the test run on its own) | `make test` (test_dirty_evictions_in_flight) |
+| misses in flight, one slice, memory reads at 400 cycles | 64 | 64 (the test run on its own) | `make test` (test_misses_in_flight) |
 | read-hit throughput, full size, eight core ports into one slice, 20,000 cycles (RTL before the replay pick's age limit) | >= 0.95 lines/cycle | 1.000 | `make test-full` (test_read_hits_full) |
 | 2:1 read:write hit mix, full size, seven reading core ports and one writing (RTL before the replay pick's age limit) | >= 0.85 lines/cycle | 0.894 | `make test-full` (test_hit_mix_strobed_full) |
 | streaming misses, clean victims, full size (older RTL, before the area reduction of kn_tagpipe, kn_mshr, kn_mem and kn_dist_port) | >= 0.70 lines/cycle | 0.726 | `make test-full` (test_miss_stream_clean_full) |
