@@ -91,6 +91,8 @@ The inputs that the tests read are kept apart from the code in ``dv/tests/cases`
      - the strobes and the port-error shapes of the burst tests
    * - ``top_power.toml``
      - the WAY_POWER sequences of the directed power tests
+   * - ``top_replay.toml``
+     - the seed, memory latency and reads of the replay backstop test at the ports
    * - ``unit_common.toml``, ``unit_csr.toml``, ``unit_data.toml``, ``unit_dist.toml``, ``unit_ingress.toml``, ``unit_maint.toml``, ``unit_mshr_mem.toml``, ``unit_tagpipe.toml``
      - sizes, parameter tables and per-test seeds of the unit tests
 
@@ -186,7 +188,7 @@ Partition accounting
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 400 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 402 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -204,12 +206,12 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - ``make test`` (CI)
    * - unit tests
      - ``dv/unit``
-     - 171
+     - 172
      - the unit sizes listed below
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 83
+     - 84
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -223,7 +225,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 389 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. In the CI run named under Status, 388 of them passed and one, marked as a strict expected failure, failed as expected.
+``make test`` runs ``pytest -m "not full" dv``, which is 391 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, before ``test_replay_pick`` and ``test_replay_backstop_slow_memory`` were added. 388 passed and one, marked as a strict expected failure, failed as expected.
 
 Sizes
 -----
@@ -323,7 +325,7 @@ The same-ID bursts started only when the worker of the all-feature test was free
 Top-level tests
 ---------------
 
-Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 83 layout-size tests passed in the CI run named under Status.
+Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 83 layout-size tests of the CI run named under Status passed there. ``test_replay_backstop_slow_memory`` came later and has not run in CI yet.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +459,10 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - 40 partial no-allocate write misses to one slice while every memory holds W for 1,500 cycles, so that the write-arounds fill the write-back buffer
      - passed
+   * - ``test_replay_backstop_slow_memory``
+     - layout
+     - twelve reads of one line of slice 1 with a memory read latency of 3,500 cycles, so that three of them wait behind a full secondary list for longer than the replay backstop: MON_REPLAY_BACKSTOP of slice 1 reads at least (3,500 - 100) / (1,024 + 32) = 3 after the reads, that of slice 0 reads 0, and the data is checked by the model
+     - passed, slice 1 read 3 (not yet in a CI run)
    * - ``test_tag_double_pending_then_read``
      - layout
      - a double-bit tag flip, checked as applied, on the pending way of a read miss in every slice, partial writes merged from both ports, every response OKAY, then three reads of the line; in every slice one to four uncorrectable tag events with records of the right slice, set and way, IRQ_STATUS.UNCORR set and no other counter moved
@@ -1050,7 +1056,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_tagpipe[tag_errors_two_pending_ways]``, ``[tag_errors_three_pending_ways]``, ``[tag_errors_pending_and_lost_ways]``
      - NUM_SETS 16
      - two or three uncorrectable pending ways in one set, with a lost way in the third: repairs in way order, one replay per extra pass, every event against the reference
-     - passed (4)
+     - passed (3)
    * - ``test_tagpipe_models[t4_replay_overturns_t3]``
      - NUM_SETS 16
      - pipeline-model counterexample: a full-line write miss replays in T4 on a full acknowledgement FIFO while a miss to its set is in T3
@@ -1566,7 +1572,7 @@ The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation`
 
 The miss streams first fill the slice with resident lines (clean or dirty) and then read new lines with the retain hint, which inserts them at RRPV 0, so every victim of the stream is a resident line.
 
-MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the eight tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
+MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the eight tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset, and ``test_replay_backstop_slow_memory`` that it counts the retries of a request held longer than the backstop, so a count that never moves is not mistaken for a pass. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
 
 Status
 ======

@@ -3,12 +3,19 @@
 import cocotb
 from cocotb.triggers import RisingEdge
 
+import kn_cases
 from model import Hint, Resp, user
 from top.env import KnTb
 from top.memory import Timing
 from top.stimulus import lines_of_slice, random_line, same_set
 
 RETAIN = user(hint=Hint.RETAIN)
+REPLAY = kn_cases.load("top_replay")
+
+# Replay backstop of Knighton-LLC interface (section "Performance") and the
+# allowance from a wake to the pop of Knighton-LLC microarchitecture (section "Replay")
+BACKSTOP = 1024
+PICK_ALLOWANCE = 32
 
 
 async def _evict_set(tb, slice_index, set_index, port, tag, count=16):
@@ -307,3 +314,37 @@ async def write_back_buffer_full(dut):
     for item in pending:
         await item.wait()
     await tb.finish()
+
+
+@cocotb.test()
+async def replay_backstop_slow_memory(dut):
+    """Requests held behind a full secondary list for longer than the backstop are retried and counted.
+
+    A memory far slower than the backstop keeps the fill of one line away
+    while more reads join its miss than the list takes. The first held read
+    waits until the fill, so it is retried once per backstop period, and
+    MON_REPLAY_BACKSTOP of its slice counts each retry. The other slice holds
+    nothing and reads 0.
+    """
+    case = REPLAY["backstop_slow_memory"]
+    tb = KnTb(dut, timing=Timing(read_latency=case["read_latency"]), stall_limit=20000)
+    await tb.start()
+    cfg = tb.cfg
+    target = case["slice"]
+    for slice_index in range(cfg.num_slices):
+        assert await tb.regs.replay_backstop(slice_index) == 0, f"slice {slice_index}: count not 0 after reset"
+
+    addr = lines_of_slice(cfg, target, 1, start=case["line_base"])[0]
+    pending = [tb.ports[index % cfg.num_ports].read_nowait(addr, arid=index) for index in range(case["reads"])]
+    for item in pending:
+        await item.wait()
+    tb.set_memory_timing(read_latency=40)
+
+    counts = {slice_index: await tb.regs.replay_backstop(slice_index) for slice_index in range(cfg.num_slices)}
+    tb.checks["replay_backstop"] = counts
+    await tb.finish()
+    expected = (case["read_latency"] - case["hold_margin"]) // (BACKSTOP + PICK_ALLOWANCE)
+    assert counts[target] >= expected, (
+        f"slice {target}: MON_REPLAY_BACKSTOP {counts[target]}, at least {expected} retries expected")
+    others = {slice_index: count for slice_index, count in counts.items() if slice_index != target}
+    assert not any(others.values()), f"MON_REPLAY_BACKSTOP of slices that held nothing: {others}"

@@ -2,6 +2,7 @@
 
 import pytest
 
+import kn_cases
 from top.runner import run_top
 
 pytestmark = pytest.mark.top
@@ -42,3 +43,8 @@ def test_two_slices_one_port_full():
 
 def test_write_back_buffer_full():
     run_top("cocotb_corner", "write_back_buffer_full", "layout")
+
+
+def test_replay_backstop_slow_memory():
+    run_top("cocotb_corner", "replay_backstop_slow_memory", "layout",
+            seed=kn_cases.load("top_replay")["backstop_slow_memory"]["seed"])
