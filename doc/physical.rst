@@ -385,6 +385,20 @@ The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 which is read for both corners. The floorplan uses 40% core utilization, a
 placement density of 0.60 and a 2 um halo around every macro.
 
+A block with many ports for its logic gets a larger die than 40% utilization
+gives, because the pins must fit on its edge. The pin placer puts a pin on
+every other routing track of M4 on the left and right edges and of M5 on the
+top and bottom, 96 nm apart, and keeps the corners free, which gives about 10
+positions per um of die perimeter (1,192 on the 30 um die of ``kn_tp_errors``).
+``make pnr`` counts the port bits of the synthesized netlist and allows
+0.125 um of die perimeter per pin, about 80% of those positions. Where the
+utilization die would be smaller, the block gets a square die of that perimeter
+with a 5 um core margin (syn/config.mk). For example, ``kn_tp_commit`` has
+1,632 pins and 162 um2 of cells, so it is laid out on a 51 x 51 um die instead
+of about 22 x 22 um, where its first run had found only 856 pin positions.
+Every other block laid out so far fits its pins on the utilization die.
+``kn_data_bank`` keeps its own die for the macro array.
+
 Constraints
 -----------
 
@@ -1060,11 +1074,11 @@ macros, so both are flops, twice the bits of the old table.
      - tag error events
      - 2,310 (0)
      - 642.2
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_tp_errors SIZE=layout``
+     - 547.8 / 764.6
+     - 13.0 / 18.1
+     - 0, 0
+     - 18 min, 2.6 GB
+     - ``make synth UNIT=kn_tp_errors SIZE=layout``, ``make pnr UNIT=kn_tp_errors``
    * - ``kn_replay_q``
      - ``kn_tagpipe``
      - replay queue
@@ -2144,12 +2158,13 @@ run on this netlist is described under "Timing of kn_top". Apart from ``kn_csr``
 read-line ``kn_dist_rsp`` the units were not synthesized at the full size on
 their own.
 
-``make pnr`` is signed off for ``kn_maint``, ``kn_csr``, ``kn_tp_commit`` and
-the read-line ``kn_dist_rsp`` on the current RTL. ``kn_tp_commit`` has 1,632
+``make pnr`` is signed off for ``kn_maint``, ``kn_csr``, ``kn_tp_commit``,
+``kn_tp_errors`` and the read-line ``kn_dist_rsp`` on the current RTL. ``kn_tp_commit`` has 1,632
 pins and about 1,500 cells, so its first run stopped at pin placement (a die
-from 40% utilization has an 88 um edge with room for 856 pins), and it is now
-laid out on a 50 x 50 um die (syn/config.mk) at 13% utilization, with hold met
-at exactly 0.0 ps at both corners after repair. The first ``kn_dist_rsp`` layout stopped in
+from 40% utilization has a perimeter of about 88 um with room for 856 pins). It
+was signed off on a 50 x 50 um die at 13% utilization, with hold met at
+exactly 0.0 ps at both corners after repair, and the pin rule of section
+"Layout blocks" now gives it 51 x 51 um. The first ``kn_dist_rsp`` layout stopped in
 global routing, where detailed placement found no site for one of 267 more hold
 buffers at the write data pins of the slice RAM macros, which then took the
 arriving flit straight from the ports. The fakeregfile macros need 50 ps of

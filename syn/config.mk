@@ -53,14 +53,26 @@ ifeq ($(KN_UNIT),kn_data_bank)
 export DIE_AREA = 0 0 310 433
 export CORE_AREA = 5 5 305 428
 export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_data_bank_macros.tcl
-# kn_tp_commit has 1,632 pins and about 1,500 cells. At 40% utilization its
-# die edge of 88 um holds only 856 pin positions, so the die is sized for the
-# pins instead.
-else ifeq ($(KN_UNIT),kn_tp_commit)
-export DIE_AREA = 0 0 50 50
-export CORE_AREA = 5 5 45 45
 else
-export CORE_UTILIZATION = 40
+# Every other block is sized for 40% utilization unless its pins need a larger
+# die. The pin placer puts a pin on every other track of M4 on the left and
+# right edges and of M5 on the top and bottom, 96 nm apart, and keeps the
+# corners free, which gives about 10 positions per um of die perimeter. We
+# allow every pin 0.125 um of perimeter, about 80% of those positions. Where
+# the utilization die (with the flow's 1 um core margin) is smaller than that,
+# the block gets a square die of that perimeter with a 5 um core margin.
+# syn/flow.mk passes the port bits and cell area of the synthesized netlist.
+KN_DIE_UTILIZATION = 40
+KN_PIN_PERIMETER = 0.125
+KN_DIE_FLOOR := $(if $(KN_PINS),$(shell awk -v pins=$(KN_PINS) -v area=$(KN_CELL_AREA) \
+  'BEGIN { floor = int(pins * $(KN_PIN_PERIMETER) / 4 + 0.999); \
+    if (floor > sqrt(area * 100 / $(KN_DIE_UTILIZATION)) + 2) print floor }'))
+ifneq ($(KN_DIE_FLOOR),)
+export DIE_AREA = 0 0 $(KN_DIE_FLOOR) $(KN_DIE_FLOOR)
+export CORE_AREA = 5 5 $(shell expr $(KN_DIE_FLOOR) - 5) $(shell expr $(KN_DIE_FLOOR) - 5)
+else
+export CORE_UTILIZATION = $(KN_DIE_UTILIZATION)
+endif
 endif
 
 export TMPDIR = /tmp

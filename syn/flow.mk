@@ -18,6 +18,17 @@ PNR_STAGE ?= finish
 # is refused before floorplan and has to be split
 PNR_MAX_CELLS ?= 40000
 
+# Port bits of module $(1) in a flat netlist, which size the die of its
+# layout (syn/config.mk)
+port_bits = awk -v top=$(1) '$$1 == "module" { split($$2, name, "("); inside = (name[1] == top) } \
+  $$1 == "endmodule" { inside = 0 } \
+  inside && ($$1 == "input" || $$1 == "output" || $$1 == "inout") { \
+    range = ($$2 == "signed") ? $$3 : $$2; \
+    if (range ~ /^\[[0-9]+:[0-9]+\]$$/) { split(substr(range, 2, length(range) - 2), bound, ":"); \
+      bits += (bound[1] > bound[2] ? bound[1] - bound[2] : bound[2] - bound[1]) + 1 } \
+    else { bits += 1 } } \
+  END { print bits + 0 }' $(2)
+
 # Blocks of the layout build, laid out one by one from the same configuration
 # and SDC. A unit under the cell limit is one block. A unit over it is laid
 # out as its clocked parts, and kn_mshr stays whole until it is under the
@@ -164,7 +175,12 @@ ifneq ($(SYN_RUN_LAYOUT),)
 	@cells=$$(awk '/^cells/ { print $$2 }' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt); \
 	[ "$$cells" -le $(PNR_MAX_CELLS) ] || { \
 	  echo "$(SYN_RUN_UNIT): $$cells cells, over the layout limit of $(PNR_MAX_CELLS)"; exit 1; }
-	$(syn_run) $(SYN_RUN_STAGE)
+	pins=$$($(call port_bits,$(call block_module,$(SYN_RUN_UNIT)),$(call syn_results,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE))/1_2_yosys.v)); \
+	area=$$(awk '/^area/ { print $$2 }' $(SYN_RUN_REPORTS)/kn_synth_timing.rpt); \
+	[ "$${pins:-0}" -gt 0 ] && [ -n "$$area" ] || { \
+	  echo "$(SYN_RUN_UNIT): no port bits or cell area in the synthesized netlist"; exit 1; }; \
+	echo "$(SYN_RUN_UNIT): $$pins pins, $$area um2 of cells"; \
+	export KN_PINS=$$pins KN_CELL_AREA=$$area; $(syn_run) $(SYN_RUN_STAGE)
 	@[ "$(SYN_RUN_STAGE)" = finish ] || { echo "$(SYN_RUN_UNIT): stopped at $(SYN_RUN_STAGE), not signed off"; exit 1; }
 ifneq ($($(SYN_RUN_UNIT)_CLOCK_REPORT),)
 	$(syn_run) run RUN_SCRIPT=$(CURDIR)/$($(SYN_RUN_UNIT)_CLOCK_REPORT) RUN_LOG_NAME_STEM=kn_clock \
