@@ -426,6 +426,9 @@ Constraints
    * - output delay of ``rdata_o`` in ``kn_data_bank``, max
      - 1,280 ps
      - the read stage of ``kn_data`` behind the port, see below
+   * - output delay of ``issue_rec_o`` in ``kn_data_issue``, max
+     - 334 ps
+     - the bank command select and registers behind the port, see below
    * - ``rst_ni`` in ``kn_top``
      - false path
      - see below
@@ -467,6 +470,26 @@ with 654 ps to spare, on the path from the way select register through the way
 multiplexer. We therefore attribute most of the setup fault of the first
 layout on ``rdata_o`` to the clock at the macros (section "Clock tree of
 kn_data_bank"), which a new layout still has to confirm.
+
+The issue record of ``kn_data_issue`` has a budget of its own too, in the
+other direction. Behind ``issue_rec_o``, ``kn_data`` takes the row and way of
+a read through the command select of ``kn_data_port`` into the command
+registers of the four banks, which decode the way into way enables, and the
+rest of the record into the access stage register. In ``make synth
+UNIT=kn_data SIZE=layout`` that logic takes at most 334 ps at the slow corner
+with setup, measured with OpenSTA from the issue record net to every endpoint
+behind it: 334 ps for the way bits, 233 ps for the row bits and at most 72 ps
+for the other bits, which only reach the access stage register. The record is
+therefore given 334 ps rather than 705 ps. The figure has no wire delay
+between the three blocks, and the record leaves ``kn_data_issue`` late in the
+cycle because its worst path starts at the row locks (``lock_set_i``), which
+``kn_data`` drives straight from its stage registers but the block build
+times with the 705 ps input budget. In the same synthesis the worst path
+through the issue record, from ``mshr_data_sec_valid_i`` into a way enable of
+bank 0, has 555.4 ps of slack. The row and way then enter ``kn_data_port``
+and ``kn_data_bank`` on inputs that their own builds time with the common
+705 ps input budget, although they arrive after the issue logic, so for this
+path only the ``kn_data`` synthesis and ``kn_top`` time the whole.
 
 The one exception is the reset port of ``kn_top``. There ``rst_ni`` reaches
 only the reset synchronizer, which is cleared asynchronously and releases the
@@ -1124,11 +1147,11 @@ macros, so both are flops, twice the bits of the old table.
      - byte counters
      - 2,678 (2)
      - 1,321.9
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_mem_stat SIZE=layout``
+     - 1,020.1 / 1,439.5
+     - 21.5 / 22.2
+     - 0, 0
+     - 25 min, 3.1 GB
+     - ``make synth UNIT=kn_mem_stat SIZE=layout``, ``make pnr UNIT=kn_mem_stat``
    * - ``kn_data_bank``
      - ``kn_data``
      - one bank with its queue and command register
@@ -2159,7 +2182,8 @@ read-line ``kn_dist_rsp`` the units were not synthesized at the full size on
 their own.
 
 ``make pnr`` is signed off for ``kn_maint``, ``kn_csr``, ``kn_tp_commit``,
-``kn_tp_errors`` and the read-line ``kn_dist_rsp`` on the current RTL. ``kn_tp_commit`` has 1,632
+``kn_tp_errors``, ``kn_mem_stat`` and the read-line ``kn_dist_rsp`` on the
+current RTL. ``kn_tp_commit`` has 1,632
 pins and about 1,500 cells, so its first run stopped at pin placement (a die
 from 40% utilization has a perimeter of about 88 um with room for 856 pins). It
 was signed off on a 50 x 50 um die at 13% utilization, with hold met at
