@@ -56,3 +56,15 @@ set_output_delay {*}$io_args -min [expr {-$port_min}] [all_outputs]
 if {$::env(DESIGN_NAME) eq "kn_data_bank"} {
   set_output_delay {*}$io_args -max 1280 [get_ports rdata_o*]
 }
+
+# Issue record of kn_data_issue. Beyond issue_rec_o, kn_data takes the row and
+# way of a read through the command select of kn_data_port into the command
+# registers of the four banks, where the way is decoded into way enables, and
+# the rest of the record into the access stage register. In the synthesis of
+# kn_data that logic takes at most 334 ps at the slow corner, setup included
+# (way bits 334 ps, row bits 233 ps, the others 72 ps), so the issue record is
+# given that rather than the 705 ps of the common budget. The figure has no
+# wires between the blocks.
+if {$::env(DESIGN_NAME) eq "kn_data_issue"} {
+  set_output_delay {*}$io_args -max 334 [get_ports issue_rec_o*]
+}
