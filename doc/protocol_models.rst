@@ -29,19 +29,22 @@ runs past five minutes. Generated files go to ``model/build`` (set ``BUILD`` to 
        2 tracking entries, a core port with 2 requests and an I/O port with 3
      - 2,449,200
      - 8,096,423
-     - 42 to 45 s
+     - 64 s
    * - ``kn_tagpipe``
      - 2 lines in one set of one way plus a read-only line in a second set, 4 requests,
        1 MSHR with 2 list entries, 1 write-back entry, 1 tracking entry, a 3-entry replay
        queue, a 2-entry response FIFO, one bank
      - 2,117,720
      - 12,379,386
-     - 82 to 94 s
+     - 118 s
 
-The times come from runs on the 8-core build machine while other jobs shared it (load
-average 16 to 21), and they grow with the load. A full ``make model`` took 2 minutes 35
-seconds, compilation included. We also ran the message model once with three core
-requests instead of two. It explored 24,905,234 states in 413 s and found no error. That
+The times come from one ``make model`` on a clean clone of the release, run on two cores
+(``taskset -c 0,1``) while the other six cores of the build machine carried synthesis and
+simulation. It passed in 213 s, compilation included, and needed 160 MB. On the same
+machine under a heavier load the ``kn_tagpipe`` model once took 508 s and failed the
+five-minute limit, so the limit holds only where the model gets a core of its own. We also
+ran the message model once with three core requests instead of two. It explored
+24,905,234 states in 413 s and found no error. That
 run is too long for ``make model`` and is not part of it.
 
 Message model

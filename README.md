@@ -98,7 +98,7 @@ Layout
 Verification
 - The full-size tests (`make test-full`) have not run on the current RTL. On the RTL before the replay pick's age limit (the one later design change, inside kn_replay_q), `test_two_slices_one_port_full`, `test_hit_mix_strobed_full` (0.894 lines per cycle), `test_read_hits_full` (1.000) and the resized all-feature test `test_all_features_full` (1,200 operations in six phases, 94,044 cycles, 2 h 42 min with 2,617 CPU seconds) passed, and the other seven were stopped unfinished, because the shared machine gave each simulation about a fifth of a core (*Knighton-LLC verification plan*, "Sizes"). Those seven last passed on older RTL, before the area reduction of kn_tagpipe, kn_mshr, kn_mem and kn_dist_port. The all-feature test no longer carries an expected-failure mark.
 - Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 35,000 cycles.
-- `make model` runs the Murphi models with a 300 s limit per model, and on a loaded machine the kn_tagpipe model took 508 s and failed that limit; with `TIME_LIMIT=1500` every model passes.
+- `make model` passes on the release in 213 s on two cores (kn_line_msgs 64 s, kn_tagpipe 118 s, against the 300 s limit of each model), but on this machine under a heavier load the kn_tagpipe model once took 508 s and failed that limit, so it needs a core of its own.
 - The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is reasoned, not proved: the MSHR proof never names a way, and a hold left for a later repair pass is released only by that pass, which goes through the replay queue. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. A repair write could in a very rare case release an entry that was reallocated after its record was returned.
 - The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
