@@ -588,6 +588,89 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
      - not a fault; no test
      - found by reading only. The unit testbench never retires an entry within three cycles of a lookup of its line.
 
+Timing of the way power-down path
+=================================
+
+After its nets between units are buffered, the layout-size ``kn_top`` has one path between slice-0 units that misses 2.35 ns, from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe`` (-143.0 ps, ``make synth-buffered SIZE=layout``). We traced it at the slow corner with ``report_checks`` in OpenROAD on that netlist (the ``make synth UNIT=kn_top SIZE=layout`` netlist of the RTL before the replay pick's age limit), with the same libraries, constraints and ``repair_design`` as ``make synth-buffered``, and then timed a change of ``kn_tp_array`` that removes it. The change is not in this release, whose RTL is frozen. It is proposed for the next version.
+
+The path runs through two units and back within T2. The uncorrectable flags of the sixteen ways go from ``kn_tp_array`` to the repair lookup of ``kn_mshr``, whose repair record comes back into the T2 rebuild of ``kn_tagpipe`` and from there into the walk-scope compare of ``kn_tp_prep``. Bit 0 of ``kn_tp_prep_t`` is ``maint_in_scope``, which takes the entry of the operation's own way and compares it with the range of the walk command. The flag of a way is cleared for an off way, and the way-off vector is formed in the cycle, as the OR of ``pwr_down_q`` of ``kn_maint`` with the walk and cold registers of ``kn_tp_array``. The table follows the worst bit, ``pwr_down_q[2]``, through the units. Arrivals are in ps from the clock edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15
+
+   * - point on the path
+     - unbuffered
+     - buffered
+     - added
+   * - ``pwr_down_q[2]`` of ``kn_maint`` and its inverter and buffer, leaving ``kn_maint``. The register drives 14 logic inputs: the gating of the four data banks, two gates of ``kn_maint``, three of ``kn_tp_array`` and five of ``kn_tag_ram``.
+     - 177.1
+     - 188.7
+     - 11.6
+   * - way-off gate of way 2 in ``kn_tp_array``, which drives 138 logic inputs through a buffer tree of ten levels, four of them on this path
+     - 234.5
+     - 235.8
+     - 1.3
+   * - T2 uncorrectable flag of way 2
+     - 513.3
+     - 535.2
+     - 20.6
+   * - repair-ways output of ``kn_tagpipe``, entering ``kn_mshr`` (67 logic inputs)
+     - 610.8
+     - 649.6
+     - 16.9
+   * - per-entry way match and repair record select of ``kn_mshr``, leaving it
+     - 1,444.9
+     - 1,646.2
+     - 162.5
+   * - T2 rebuild of ``kn_tagpipe``, entering ``kn_tp_prep``
+     - 1,595.4
+     - 1,839.8
+     - 43.1
+   * - own-way entry and range compare of ``kn_tp_prep`` at ``prep_t3_q[0]``
+     - 2,185.9
+     - 2,474.5
+     - 44.2
+   * - slack against 2,331.5 ps
+     - 145.6
+     - -143.0
+     - 288.6
+
+Two things make the path miss. Its start is late, because the way-off vector settles 234.5 ps into the cycle and its tree takes another 279 ps to reach the error flag. The registered flag ``ue_t2_q``, which feeds the same gate directly, leaves the endpoint 300.5 ps after buffering. Buffering then adds 288.6 ps, and most of it (162.5 ps) inside ``kn_mshr``, where each level of the fan-out trees of the repair ways and of the record select gains a buffer stage. The way-off tree itself adds only 20.6 ps. The power-down register is the worst start only because its tree is the deepest. After buffering, the T5 forward flag ``fwd5_t2_q`` of ``kn_tp_array`` reaches the same endpoint through the error flags with -76.1 ps, and the next starts (the T5 and T6 commit records, the walk and cold registers and ``fwd6_t2_q``) have 0.6 to 69.6 ps. A fix of the power-down register alone would therefore leave the endpoint failing. The kn_tagpipe-internal paths are not among the inter-unit lines of ``make synth-buffered``, whose summary line reports only the worst path of the whole design.
+
+The proposed change keeps every stage and moves the slow terms of the error flags out of T2.
+
+* The way-off vector becomes a register of ``kn_tp_array``, loaded from the power-down mask and the next state of the walk and cold registers. The tag RAMs take the power-down mask one cycle after ``kn_maint``, so that RAM gating and way-off still agree in every cycle. The data RAMs keep the timing of ``kn_maint``. A way therefore stays visible to lookups for one cycle after its data RAMs are deselected. By reading this is harmless, because the flush has left no valid tag in the way, which the release RTL already relies on for operations decided in T3 just before the power-down that reach the data banks in T5. Way init after a power-up is unchanged, and the tag RAMs are on again in the cycle in which ``kn_maint`` raises the init request, two cycles before the first walk write.
+* The T2 error flags are settled in T1. The flags registered into T2 are blanked for the ways that are off in T1 or will be off in T2, and cleared for the tag writes that will be forwarded from T5 and T6, whose records are in T4 and T5 in T1. Only the T4 forward is left for T2, and it takes a per-way flag of its own, set where a T4 forward may clear an error, instead of the set compare that drives every forwarded entry bit. The entry forwarding is unchanged.
+* A bound checker asserts that the way-off register equals the RAM gating OR the walk and cold registers, that the RAM gating is the power-down mask of the cycle before, and that no tag write reaches a deselected way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - figure
+     - release RTL
+     - with the change
+     - measured by
+   * - cells, area and worst slack of ``kn_tagpipe``
+     - 116,240 (39 macros), 26,669.8 um2, 402.6 ps
+     - 115,992 (39 macros), 26,657.7 um2, 271.0 ps
+     - ``make synth UNIT=kn_tagpipe SIZE=layout``
+   * - worst path from ``kn_maint`` and from ``kn_tagpipe`` to the other slice-0 units, buffered
+     - -91.5 ps and 701.5 ps
+     - 1,326.1 ps and 885.9 ps
+     - ``make synth-buffered SIZE=layout HIER_NETLIST=...`` on the ``kn_top`` layout netlist with its kn_tagpipe modules replaced by those of the unit run
+   * - worst path from the power-down register of ``kn_maint``, buffered
+     - -91.5 ps, to ``prep_t3_q[0]``
+     - 2,038.2 ps, to ``ce_t2_q``
+     - ``report_checks`` on the same netlist after the same buffering
+   * - worst path into ``prep_t3_q[0]``, buffered
+     - -91.5 ps, from ``pwr_down_q[11]``
+     - 233.7 ps, from ``t2_op_q``
+     - as above
+
+The worst slack of the unit run fell from 402.6 to 271.0 ps on a T3 path from ``set_tag_we_t4_q`` through ``kn_tp_correct``, ``kn_repl`` and ``kn_tp_decide`` to ``set_alloc_way_t4_q``. None of those modules was changed, but they were mapped differently in the two runs (``kn_repl`` 3,102.0 and 3,075.3 um2, ``kn_tp_decide`` 816.9 and 789.6 um2). A second run of the release RTL gave an identical netlist, so the mapping is repeatable and shifts with a change elsewhere in the unit. We have not found out how. The path is the same logic in both runs, so its slack moved with the mapping and not with a change of logic. With the unit netlist of the release RTL put into ``kn_top``, the power-down path has -91.5 ps instead of -143.0 ps, which shows how far the mapping alone moves it. The tag-pipeline unit tests (``dv/unit/tagpipe``, 46 passed and the one strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), the maintenance unit tests (``dv/unit/maint``, 10 passed) and the top-level tests ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way`` passed with the change, and so did ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe``. The other unit and top-level tests, the proofs and layout were not run with it.
+
 Decisions
 =========
 
