@@ -636,7 +636,7 @@ The path runs through two units and back within T2. The uncorrectable flags of t
      - -143.0
      - 288.6
 
-Two things make the path miss. Its start is late, because the way-off vector settles 234.5 ps into the cycle and its tree takes another 279 ps to reach the error flag. The registered flag ``ue_t2_q``, which feeds the same gate directly, leaves the endpoint 300.5 ps after buffering. Buffering then adds 288.6 ps, and most of it (162.5 ps) inside ``kn_mshr``, where each level of the fan-out trees of the repair ways and of the record select gains a buffer stage. The way-off tree itself adds only 20.6 ps. The power-down register is the worst start only because its tree is the deepest. After buffering, the T5 forward flag ``fwd5_t2_q`` of ``kn_tp_array`` reaches the same endpoint through the error flags with -76.1 ps, and the next starts (the T5 and T6 commit records, the walk and cold registers and ``fwd6_t2_q``) have 0.6 to 69.6 ps. A fix of the power-down register alone would therefore leave the endpoint failing. The kn_tagpipe-internal paths are not among the inter-unit lines of ``make synth-buffered``, whose summary line reports only the worst path of the whole design.
+Two things make the path miss. Its start is late, because the way-off vector settles 234.5 ps into the cycle and its tree takes another 279 ps to reach the error flag. The registered flag ``ue_t2_q``, which feeds the same gate directly, leaves the endpoint 300.5 ps after buffering. Buffering then adds 288.6 ps, and most of it (162.5 ps) inside ``kn_mshr``, where each level of the fan-out trees of the repair ways and of the record select gains a buffer stage. The way-off tree itself adds only 20.6 ps. The power-down register is the worst start only because its tree is the deepest. After buffering, the T5 forward flag ``fwd5_t2_q`` of ``kn_tp_array`` reaches the same endpoint through the error flags with -76.1 ps, and the next starts (the T5 and T6 commit records, the walk and cold registers and ``fwd6_t2_q``) have 0.6 to 69.6 ps. A fix of the power-down register alone would therefore leave the endpoint failing. The kn_tagpipe-internal paths are not among the inter-unit lines of ``make synth-buffered``, whose summary line reports only the worst path of the whole design. The same buffering leaves 256 more endpoints failing, inside ``kn_rob`` of both ``kn_dist`` ports (``burst_q`` to ``head_q``, -101.3 ps), with and without the change below. They were not analysed.
 
 The proposed change keeps every stage and moves the slow terms of the error flags out of T2.
 
