@@ -5,6 +5,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+import kn_cases
+
 # Passes over a ready entry before it is starved and slots of the queue, from
 # Knighton-LLC microarchitecture, section "Replay"
 STARVE_PASSES = 16
@@ -17,7 +19,8 @@ CAUSE_MON_BUSY = 13
 
 # Cycles from a pop to the push back in T4
 RETURN_CYCLES = 4
-OLDER_ENTRIES = 5
+
+OLDER_ENTRIES = kn_cases.load("unit_tagpipe")["replay_pick"]["older_entries"]
 
 
 def drive(dut, push=0, cause=0, line=0, age=0, pop=0, retire=0):

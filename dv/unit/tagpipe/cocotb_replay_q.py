@@ -13,8 +13,7 @@ SEEDS = kn_cases.load("unit_tagpipe")["seeds"]
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
 
-# New operations picked while the first one waits, more than half the age space
-FILLER_PICKS = 2100
+FILLER_PICKS = kn_cases.load("unit_tagpipe")["replay_q"]["filler_picks"]
 
 # Backstop of the replay queue and the status kind of its wake count, from
 # Knighton-LLC interface (MON_REPLAY_BACKSTOP)
@@ -110,7 +109,7 @@ async def backstop_wakes_lost_event(dut):
     the RMW-done event of its set, and that event is lost. The backstop wakes
     the miss BACKSTOP cycles after its push, it commits, and the slice counts
     one backstop wake."""
-    env = DroppingEnv(dut, NUM_SETS, seed=21, lock_lat=(30, 30), fill_lat=(20, 20), rsp_lat=(1, 2))
+    env = DroppingEnv(dut, NUM_SETS, seed=SEEDS["backstop_wakes_lost_event"], lock_lat=(30, 30), fill_lat=(20, 20), rsp_lat=(1, 2))
     await env.reset()
     await env.write_part(0, mask=0x0001)
     owner = env.line(4, 10)

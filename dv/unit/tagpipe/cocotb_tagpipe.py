@@ -605,14 +605,14 @@ async def repair_pending_ways(dut, seed, pending, lost, last):
 @cocotb.test()
 async def tag_errors_two_pending_ways(dut):
     """Two uncorrectable pending ways in one set, found by a read miss."""
-    await repair_pending_ways(dut, seed=21, pending=2, lost=0, last=dict(kind="READ"))
+    await repair_pending_ways(dut, seed=SEEDS["tag_errors_two_pending_ways"], pending=2, lost=0, last=dict(kind="READ"))
 
 
 @cocotb.test()
 async def tag_errors_three_pending_ways(dut):
     """Three uncorrectable pending ways in one set, found by a partial write
     that joins one of their MSHRs."""
-    await repair_pending_ways(dut, seed=22, pending=3, lost=0, last=dict(kind="WRITE"))
+    await repair_pending_ways(dut, seed=SEEDS["tag_errors_three_pending_ways"], pending=3, lost=0, last=dict(kind="WRITE"))
 
 
 @cocotb.test()
@@ -620,4 +620,4 @@ async def tag_errors_pending_and_lost_ways(dut):
     """Two uncorrectable pending ways and one outside pending lines: the read
     that finds them gets SLVERR on its last pass, which invalidates the lost
     way, and both pending ways are repaired."""
-    await repair_pending_ways(dut, seed=23, pending=2, lost=1, last=dict(kind="READ"))
+    await repair_pending_ways(dut, seed=SEEDS["tag_errors_pending_and_lost_ways"], pending=2, lost=1, last=dict(kind="READ"))

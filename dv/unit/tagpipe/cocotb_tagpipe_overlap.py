@@ -7,6 +7,9 @@ from cocotb.triggers import FallingEdge
 
 from tagpipe_env import Env
 from tagpipe_types import HINT, MSHR_ALLOC, OPS, PIPE_OP
+import kn_cases
+
+SEEDS = kn_cases.load("unit_tagpipe")["seeds"]
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
 
@@ -18,7 +21,7 @@ async def secondary_list_limit_back_to_back(dut):
     """A secondary list holds 5, 6 or 7 entries when three more requests to
     its line arrive on consecutive cycles, so appends meet at distances 1 and
     2 and the ninth request replays."""
-    env = Env(dut, NUM_SETS, seed=21, fill_lat=(300, 300))
+    env = Env(dut, NUM_SETS, seed=SEEDS["secondary_list_limit_back_to_back"], fill_lat=(300, 300))
     await env.reset()
     for spaced in (4, 5, 6):
         line = env.line(9, 3400 + spaced)
@@ -51,7 +54,7 @@ async def dirty_victim_then_miss_to_it(dut):
     miss to V follows at distances 1 to 3. V's write-back is tracked, so the
     miss must wait for its B and may not forward. With a two-way mask the
     miss allocates, with a one-way mask it is served without allocation."""
-    env = Env(dut, NUM_SETS, seed=22, wb_lat=(30, 30), trk_lat=(20, 20))
+    env = Env(dut, NUM_SETS, seed=SEEDS["dirty_victim_then_miss_to_it"], wb_lat=(30, 30), trk_lat=(20, 20))
     await env.reset()
     allocations = {}
     cocotb.start_soon(watch_allocations(env, allocations))
@@ -85,7 +88,7 @@ async def dirty_victim_then_miss_to_it(dut):
 async def memory_write_room_back_to_back(dut):
     """Write-arounds at distances 1 and 2 while the write-back buffer has one
     free entry, with and without an older waiter holding the reservation."""
-    env = Env(dut, NUM_SETS, seed=23, wb_cap=2, trk_cap=3, wb_lat=(25, 25), trk_lat=(10, 10))
+    env = Env(dut, NUM_SETS, seed=SEEDS["memory_write_room_back_to_back"], wb_cap=2, trk_cap=3, wb_lat=(25, 25), trk_lat=(10, 10))
     await env.reset()
     tag = 3600
     for pattern in ([0] * 10, [1, 0] * 5, [0, 1] * 5, [2, 0, 0] * 4):
@@ -104,7 +107,7 @@ async def full_set_misses_back_to_back(dut):
     first takes a way by RRPV, which becomes pending and must not be the next
     miss's victim, and the next miss ages the RRIP state that the first one
     wrote."""
-    env = Env(dut, NUM_SETS, seed=24)
+    env = Env(dut, NUM_SETS, seed=SEEDS["full_set_misses_back_to_back"])
     await env.reset()
     hints = [HINT["NORMAL"], HINT["RETAIN"], HINT["STREAM"]]
     for way in range(16):
@@ -126,7 +129,7 @@ async def exclusive_writes_behind_plain_write(dut):
     """Two ports hold monitors on line X. A plain write of X from a third
     port is followed by their exclusive writes at distances 1 and 2 (and 2
     and 3), so both must fail."""
-    env = Env(dut, NUM_SETS, seed=25)
+    env = Env(dut, NUM_SETS, seed=SEEDS["exclusive_writes_behind_plain_write"])
     await env.reset()
     tag = 3900
     for full in (True, False):
@@ -152,7 +155,7 @@ async def exclusive_pair_two_lines(dut):
     """One pair reads line X and then line Y exclusively at distances 1 to 4,
     both hits, in the same set and in different sets. The pair keeps one
     monitor, on Y, so an exclusive write of X fails and one of Y succeeds."""
-    env = Env(dut, NUM_SETS, seed=26)
+    env = Env(dut, NUM_SETS, seed=SEEDS["exclusive_pair_two_lines"])
     await env.reset()
     tag = 4000
     for same_set in (True, False):
@@ -180,7 +183,7 @@ async def monitors_full_oldest_replaced(dut):
     entry while the exclusive write of the pair that owned it follows at
     distances 1 to 3, so that write fails. The reference decides every
     outcome."""
-    env = Env(dut, NUM_SETS, seed=27)
+    env = Env(dut, NUM_SETS, seed=SEEDS["monitors_full_oldest_replaced"])
     await env.reset()
     present = [env.line(set_, 4100 + set_) for set_ in range(8)]
     for line in present:
@@ -221,7 +224,7 @@ async def fill_error_invalidation_in_busy_set(dut):
     the fill-error invalidation meets other operations of the set at
     distances 1 and 2 on both sides. It checks only its own way and never
     replays, and the reference decides the outcome of the others."""
-    env = Env(dut, NUM_SETS, seed=28, fill_lat=(30, 30))
+    env = Env(dut, NUM_SETS, seed=SEEDS["fill_error_invalidation_in_busy_set"], fill_lat=(30, 30))
     await env.reset()
     seen = []
     cocotb.start_soon(watch_t4(env, seen))
@@ -256,7 +259,7 @@ async def stash_quota_with_allocations_in_flight(dut):
     occupancy is one or two below its stash quota, so the allocations in T3
     and T4 decide which stash still allocates. A core read hit behind a
     stash hit clears the stash bit that the hit set."""
-    env = Env(dut, NUM_SETS, seed=29)
+    env = Env(dut, NUM_SETS, seed=SEEDS["stash_quota_with_allocations_in_flight"])
     await env.reset()
     await env.write_part(1, stash_quota=3)
     tag = 4400
@@ -292,7 +295,7 @@ async def stash_quota_behind_stash_hit(dut):
     of the same partition follows at distance 1, 2 or 3. The occupancy seen
     by that miss is below the quota, so the interface specification has it
     allocate with the stash bit set at every distance."""
-    env = Env(dut, NUM_SETS, seed=30)
+    env = Env(dut, NUM_SETS, seed=SEEDS["stash_quota_behind_stash_hit"])
     await env.reset()
     await env.write_part(1, stash_quota=2)
     stashed = env.line(2, 4500)
@@ -319,7 +322,7 @@ async def stash_quota_behind_other_partition_stash_hit(dut):
     which raises the stash occupancy of partition 2 to its quota. A stash
     miss of partition 2 follows at distance 1, 2 or 3 and must be written
     around at every distance."""
-    env = Env(dut, NUM_SETS, seed=32)
+    env = Env(dut, NUM_SETS, seed=SEEDS["stash_quota_behind_other_partition_stash_hit"])
     await env.reset()
     await env.write_part(2, stash_quota=1)
     shared = env.line(2, 4800)
@@ -347,7 +350,7 @@ async def quota_behind_non_allocating_miss(dut):
     lines and has invalid ways. The occupancy seen by that miss is below the
     quota, so the interface specification has it allocate in the lowest
     invalid way, not replace an own line."""
-    env = Env(dut, NUM_SETS, seed=31)
+    env = Env(dut, NUM_SETS, seed=SEEDS["quota_behind_non_allocating_miss"])
     await env.reset()
 
     # No-allocate read ahead, partition 1 with quota 3 and two lines in set 5

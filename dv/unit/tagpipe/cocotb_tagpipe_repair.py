@@ -6,6 +6,9 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from tagpipe_env import Env
+import kn_cases
+
+SEEDS = kn_cases.load("unit_tagpipe")["seeds"]
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
 
@@ -84,7 +87,7 @@ async def repair_retire_between_passes(dut):
     allocates), and the line of way 1 must still hit afterwards. The MSHR
     holds the entry until its way is rebuilt, so it retires only after the
     second pass."""
-    env = await started(dut, 31, fill_lat=(900, 900))
+    env = await started(dut, SEEDS["repair_retire_between_passes"], fill_lat=(900, 900))
     _, pending = await flipped_set(env, pending=2, lost=0)
     assert [mshr_of(env, line)[1]["way"] for line in pending] == [0, 1], "pending ways"
     target = env.line(SET, 3100)
@@ -131,7 +134,7 @@ async def two_lost_ways_occupancy(dut):
     """Two ways outside pending lines turn uncorrectable, and one read of a
     third line in the set finds both. It gets SLVERR and invalidates both, so
     the partition's occupancy must fall by two."""
-    env = await started(dut, 32)
+    env = await started(dut, SEEDS["two_lost_ways_occupancy"])
     lost, _ = await flipped_set(env, pending=0, lost=2)
     await env.drain()
     await env.check_counters([0])
@@ -149,7 +152,7 @@ async def lost_way_partition_bits_flipped(dut):
     double-bit flip in its partition field (bits 5 and 21). The read that
     finds the way invalidates it, so partition 0 must lose the line from its
     occupancy."""
-    env = await started(dut, 37)
+    env = await started(dut, SEEDS["lost_way_partition_bits_flipped"])
     line = env.line(SET, 3000)
     env.inject_queue.append((True, 5, 21))
     env.op("WRITE", line, full=True)
@@ -171,7 +174,7 @@ async def repair_passes_with_event_fifo_full(dut):
     full replay without a repair, and once the log drains, every way is
     reported once, the pending ways are repaired and the read gets SLVERR on
     its last pass."""
-    env = await started(dut, 33, fill_lat=(1500, 1500))
+    env = await started(dut, SEEDS["repair_passes_with_event_fifo_full"], fill_lat=(1500, 1500))
     others = [env.line(8 + index, 3200 + index) for index in range(4)]
     extra = [((False, 3 + index, 0), dict(kind="WRITE", full=True), line) for index, line in enumerate(others)]
     _, pending = await flipped_set(env, pending=2, lost=1, extra=extra)
@@ -196,7 +199,7 @@ async def repair_passes_many_readers(dut):
     other lines of the set picked back to back, each replaying at once while
     a way is left. Every read must commit within a bounded time (no livelock
     among the immediate wakes), with the outcome the reference gives."""
-    env = await started(dut, 34, fill_lat=(1500, 1500))
+    env = await started(dut, SEEDS["repair_passes_many_readers"], fill_lat=(1500, 1500))
     _, pending = await flipped_set(env, pending=3, lost=0)
     readers = [env.op("READ", env.line(SET, 3100 + index)) for index in range(6)]
     start = env.cycle
@@ -217,7 +220,7 @@ async def repair_passes_scrub_step(dut):
     """A scrub step of way 2 in a set with uncorrectable pending ways 0 and 1
     repairs way 0, replays, repairs way 1 and then commits. Both pending
     lines keep their ways."""
-    env = await started(dut, 35, fill_lat=(1500, 1500))
+    env = await started(dut, SEEDS["repair_passes_scrub_step"], fill_lat=(1500, 1500))
     _, pending = await flipped_set(env, pending=2, lost=0)
     step = env.op("SCRUB", SET, by_way=True, way=2)
     await env.drain()
@@ -234,7 +237,7 @@ async def repair_fill_invalidation_beside_pending_way(dut):
     invalidates it without a replay. A later read miss of another line in
     the set repairs way 0, reports it once, allocates, and way 0 keeps its
     line."""
-    env = await started(dut, 36, fill_lat=(1500, 1500))
+    env = await started(dut, SEEDS["repair_fill_invalidation_beside_pending_way"], fill_lat=(1500, 1500))
     lines = [env.line(SET, 3000 + index) for index in range(2)]
     env.fill_errors.add(lines[1])
     _, pending = await flipped_set(env, pending=2, lost=0)

@@ -31,7 +31,7 @@ def bits(value):
 
 
 class Env:
-    def __init__(self, dut, num_sets, seed=1, mshr_cap=64, wb_cap=32, trk_cap=64, fill_lat=(15, 40),
+    def __init__(self, dut, num_sets, seed, mshr_cap=64, wb_cap=32, trk_cap=64, fill_lat=(15, 40),
                  wb_lat=(3, 20), trk_lat=(5, 40), rsp_lat=(1, 6), lock_lat=(2, 6), rsp_cap=4):
         self.dut = dut
         self.num_sets = num_sets
