@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from common_tb import get, reset, settle, start_clock
 
 DEPTH = int(os.environ["KN_DEPTH"])
+SEED = int(os.environ["KN_SEED"])
 
 
 def idle(dut):
@@ -50,7 +51,7 @@ async def run_traffic(dut, rng, cycles, take_rate, stats, state, first_access=Fa
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_credits(dut):
     """Random sends and late returns, with a reset in traffic."""
-    rng = random.Random(DEPTH)
+    rng = random.Random(SEED)
     start_clock(dut)
     stats = dict(empty=0, both=0)
     await reset(dut, lambda: idle(dut))

@@ -12,6 +12,7 @@ from common_tb import get, reset, settle, start_clock
 WIDTH = int(os.environ["KN_WIDTH"])
 DEPTH = int(os.environ["KN_DEPTH"])
 FALL_THROUGH = os.environ["KN_FALL_THROUGH"] == "1"
+SEED = int(os.environ["KN_SEED"])
 
 
 def idle(dut):
@@ -61,7 +62,7 @@ async def run_traffic(dut, rng, cycles, stats, phases, first_access=False):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_traffic(dut):
     """Random pushes and pops in fill, drain and balanced phases, with resets in traffic."""
-    rng = random.Random(WIDTH * 100 + DEPTH * 10 + FALL_THROUGH)
+    rng = random.Random(SEED)
     start_clock(dut)
     stats = dict(full=0, empty=0, bypass=0, pops=0)
     phases = [(0.9, 0.3), (0.5, 0.5), (0.2, 0.9), (1.0, 1.0), (0.7, 0.6)]

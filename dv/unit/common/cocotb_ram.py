@@ -11,6 +11,7 @@ from common_tb import get, settle, start_clock
 KIND = os.environ["KN_KIND"]
 DEPTH = int(os.environ["KN_DEPTH"])
 WIDTH = int(os.environ["KN_WIDTH"])
+SEED = int(os.environ["KN_SEED"])
 
 
 def pick_address(rng, hot):
@@ -21,7 +22,7 @@ def pick_address(rng, hot):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_random_traffic(dut):
     """Random reads, writes and power-down windows; every defined read is checked."""
-    rng = random.Random(DEPTH * 1000 + WIDTH)
+    rng = random.Random(SEED)
     start_clock(dut)
     hot = [rng.randrange(DEPTH) for _ in range(4)] + [0, DEPTH - 1]
     rows = {}

@@ -9,6 +9,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from common_tb import get, reset, settle, start_clock
 
 N = int(os.environ["KN_N"])
+SEED = int(os.environ["KN_SEED"])
 
 
 def model_grant(pointer, requests):
@@ -69,7 +70,7 @@ async def run_traffic(dut, rng, cycles, new_rate, accept_rate, drop_rate, stats,
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def test_random_requests(dut):
     """Random requests and accepts, held until granted, with a reset in traffic."""
-    rng = random.Random(N)
+    rng = random.Random(SEED)
     start_clock(dut)
     stats = dict(grants=[0] * N, max_wait=0)
     await reset(dut, lambda: idle(dut))

@@ -10,6 +10,7 @@ from cocotb.triggers import Timer
 from secded_ref import Secded
 
 DATA_W = int(os.environ["KN_DATA_W"])
+SEED = int(os.environ["KN_SEED"])
 
 
 async def encode(dut, code, data):
@@ -47,7 +48,7 @@ async def test_every_single_and_double(dut):
     """Encode, then flip every bit and every pair of bits of the codeword."""
     code = Secded(DATA_W)
     assert len(dut.enc_check_o) == code.check_w
-    rng = random.Random(DATA_W)
+    rng = random.Random(SEED)
     width = DATA_W + code.check_w
     patterns = [0, (1 << DATA_W) - 1] + [rng.getrandbits(DATA_W) for _ in range(30)]
 

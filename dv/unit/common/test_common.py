@@ -9,6 +9,7 @@ COMMON = kn_sim.read_filelist("rtl/common.f")
 ASAP7 = kn_sim.read_filelist("rtl/common_asap7.f") + kn_sim.read_filelist("rtl/common_asap7_sim.f")
 CHECKERS = kn_sim.read_filelist("rtl/common_checkers.f")
 CASES = kn_cases.load("unit_common")
+SEEDS = CASES["seeds"]
 
 
 @pytest.mark.parametrize("data_w", CASES["secded_data_widths"])
@@ -19,7 +20,7 @@ def test_secded(data_w):
         "cocotb_secded",
         name=f"secded_{data_w}",
         parameters={"DATA_W": data_w},
-        extra_env={"KN_DATA_W": str(data_w)},
+        extra_env={"KN_DATA_W": str(data_w), "KN_SEED": str(SEEDS[f"secded_{data_w}"])},
     )
 
 
@@ -31,7 +32,12 @@ def test_fifo(width, depth, fall_through):
         "cocotb_fifo",
         name=f"fifo_{width}x{depth}_{fall_through}",
         parameters={"WIDTH": width, "DEPTH": depth, "FALL_THROUGH": fall_through},
-        extra_env={"KN_WIDTH": str(width), "KN_DEPTH": str(depth), "KN_FALL_THROUGH": str(fall_through)},
+        extra_env={
+            "KN_WIDTH": str(width),
+            "KN_DEPTH": str(depth),
+            "KN_FALL_THROUGH": str(fall_through),
+            "KN_SEED": str(SEEDS[f"fifo_{width}x{depth}_{fall_through}"]),
+        },
     )
 
 
@@ -43,7 +49,7 @@ def test_rr_arb(n):
         "cocotb_rr_arb",
         name=f"rr_arb_{n}",
         parameters={"N": n},
-        extra_env={"KN_N": str(n)},
+        extra_env={"KN_N": str(n), "KN_SEED": str(SEEDS[f"rr_arb_{n}"])},
     )
 
 
@@ -55,7 +61,7 @@ def test_credit_cnt(depth):
         "cocotb_credit_cnt",
         name=f"credit_cnt_{depth}",
         parameters={"DEPTH": depth},
-        extra_env={"KN_DEPTH": str(depth)},
+        extra_env={"KN_DEPTH": str(depth), "KN_SEED": str(SEEDS[f"credit_cnt_{depth}"])},
     )
 
 
@@ -64,13 +70,14 @@ RAM_CASES = [tuple(case) for case in CASES["ram"]]
 
 @pytest.mark.parametrize("build,kind,depth,width", RAM_CASES)
 def test_ram(build, kind, depth, width):
+    name = f"ram_{build}_{kind}_{depth}x{width}"
     kn_sim.run(
         f"kn_ram_{kind}",
         COMMON if build == "behavioral" else ASAP7,
         "cocotb_ram",
-        name=f"ram_{build}_{kind}_{depth}x{width}",
+        name=name,
         parameters={"DEPTH": depth, "WIDTH": width},
-        extra_env={"KN_KIND": kind, "KN_DEPTH": str(depth), "KN_WIDTH": str(width)},
+        extra_env={"KN_KIND": kind, "KN_DEPTH": str(depth), "KN_WIDTH": str(width), "KN_SEED": str(SEEDS[name])},
     )
 
 
