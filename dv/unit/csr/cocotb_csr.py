@@ -19,6 +19,9 @@ from csr_tb import (
     unpack,
 )
 from regs import REGS, field, get_field, mask, off, part_addr
+import kn_cases
+
+SEEDS = kn_cases.load("unit_csr")["seeds"]
 
 QUOTA_RESET = (LINES_PER_SLICE << 16) | LINES_PER_SLICE
 CONFIG_RESET = NUM_PORTS | (NUM_CORE_PORTS << 8) | (NUM_SLICES << 16) | (SET_BITS << 24)
@@ -92,7 +95,7 @@ async def mon_zero(env):
 
 @cocotb.test()
 async def reset_values_and_access(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["reset_values_and_access"])
     await env.start()
     await mon_zero(env)
 
@@ -146,7 +149,7 @@ async def reset_values_and_access(dut):
 
 @cocotb.test()
 async def held_until_init(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["held_until_init"])
     await env.start(wait_init=False)
     init_end = max(env.slices.init_at)
 
@@ -180,7 +183,7 @@ async def held_until_init(dut):
 
 @cocotb.test()
 async def slave_errors(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["slave_errors"])
     await env.start()
 
     # Unmapped and unaligned
@@ -257,7 +260,7 @@ async def slave_errors(dut):
 
 @cocotb.test()
 async def partition_broadcast(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["partition_broadcast"])
     await env.start()
     writes = env.slices.part_writes
 
@@ -299,7 +302,7 @@ async def partition_broadcast(dut):
 
 @cocotb.test()
 async def injection(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["injection"])
     await env.start()
     target = NUM_SLICES - 1
 
@@ -377,7 +380,7 @@ async def wait_states(env, access):
 @cocotb.test()
 async def inject_during_flip(dut):
     """A write of ECC_INJECT around the flip of the armed request is neither lost nor applied twice."""
-    env = Env(dut)
+    env = Env(dut, SEEDS["inject_during_flip"])
     await env.start()
     model = env.slices
     model.flip_model = True
@@ -459,7 +462,7 @@ def expected_info(slice_idx, ev):
 
 @cocotb.test()
 async def error_log(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["error_log"])
     await env.start()
     rng = env.rng
     counters = ["DATA_CORR", "DATA_UNCORR", "TAG_CORR", "TAG_UNCORR", "MEM_READ", "MEM_WRITE"]
@@ -546,7 +549,7 @@ async def error_log(dut):
 
 @cocotb.test()
 async def interrupts(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["interrupts"])
     await env.start()
 
     env.slices.err_queues[0].append(err_event(kind=1, line=5))
@@ -600,7 +603,7 @@ async def interrupts(dut):
 
 @cocotb.test()
 async def monitor_read(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["monitor_read"])
     await env.start()
     slice_idx = NUM_SLICES - 1
     part = 45
@@ -633,7 +636,7 @@ async def monitor_read(dut):
 
 @cocotb.test()
 async def maintenance(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["maintenance"])
     await env.start()
     start = REGS["KN_MAINT_CMD_START_MASK"]
     base_line = 0x2_3456_789A
@@ -676,7 +679,7 @@ async def maintenance(dut):
 
 @cocotb.test()
 async def way_power(dut):
-    env = Env(dut)
+    env = Env(dut, SEEDS["way_power"])
     await env.start()
     env.slices.power_delay = [40 + 13 * s for s in range(NUM_SLICES)]
     await env.write(off("WAY_POWER"), 0x7FFE)

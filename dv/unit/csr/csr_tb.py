@@ -211,7 +211,7 @@ class SliceModel:
 
 
 class Env:
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
         self.slices = SliceModel(dut, self.rng)
