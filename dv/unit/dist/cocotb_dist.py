@@ -8,8 +8,8 @@ from cocotb.clock import Clock
 from dist_env import ADDR_W, DistEnv, Req, TbError, check
 from model.axi import Burst
 
-SEED = int(os.environ.get("KN_SEED", "1"))
-RANDOM_BURSTS = int(os.environ.get("KN_RANDOM_BURSTS", "300"))
+SEED = int(os.environ["KN_SEED"])
+RANDOM_BURSTS = int(os.environ["KN_RANDOM_BURSTS"])
 
 
 async def start(dut, seed=SEED, init_delay=20):

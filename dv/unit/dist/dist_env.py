@@ -571,7 +571,7 @@ class DistEnv:
         "dist_slice_ack_credit_o",
     ]
 
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed):
         self.dut = dut
         self.cfg = KnConfig(
             int(os.environ.get("KN_NUM_PORTS", "2")),

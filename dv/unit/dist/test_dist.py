@@ -23,7 +23,7 @@ CONFIGS = {name: tuple(sizes) for name, sizes in CASES["config"].items()}
 BURSTS = CASES["bursts"]
 
 
-def run(config, testcase, bursts=BURSTS["default"], seed=1):
+def run(config, testcase, bursts=BURSTS["default"], seed=CASES["seed"]["default"]):
     ports, core_ports, slices = CONFIGS[config]
     results = kn_sim.BUILD / f"dist_{config}"
     os.makedirs(results, exist_ok=True)
