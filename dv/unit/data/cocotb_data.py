@@ -26,7 +26,7 @@ FULL = (1 << 64) - 1
 
 
 class DataTb:
-    def __init__(self, dut, seed=1):
+    def __init__(self, dut, seed):
         self.dut = dut
         self.rng = random.Random(seed)
         self.model = dm.DataArray()
