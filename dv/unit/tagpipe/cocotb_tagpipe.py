@@ -559,8 +559,7 @@ async def exclusive_write_across_deferred_update(dut):
     env.finish()
 
 
-# Bit pairs of the double-bit tag flips, one per injected write
-DOUBLE_FLIPS = ((12, 30), (5, 21), (9, 27), (3, 33))
+DOUBLE_FLIPS = kn_cases.load("unit_tagpipe")["pending_ways"]["double_flips"]
 
 
 async def repair_pending_ways(dut, seed, pending, lost, last):

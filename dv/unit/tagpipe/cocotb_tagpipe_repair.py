@@ -12,11 +12,9 @@ SEEDS = kn_cases.load("unit_tagpipe")["seeds"]
 
 NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
 
-# Double-bit flips inside the tag field of the codeword (valid, dirty, stash
-# and partition sit below bit 9), so a lost way still decodes its own
-# partition and valid bit
-TAG_FLIPS = ((12, 30), (9, 27), (14, 33))
-SET = 5
+REPAIR = kn_cases.load("unit_tagpipe")["repair"]
+TAG_FLIPS = REPAIR["tag_flips"]
+SET = REPAIR["set"]
 
 
 async def started(dut, seed, **options):
