@@ -54,7 +54,7 @@ class KnTb:
     def __init__(self, dut, seed=None, timing=None, stall_limit=4000, masters="raw"):
         self.dut = dut
         self.cfg = config_from_env()
-        self.seed = seed if seed is not None else int(os.environ.get("KN_TB_SEED", "1"))
+        self.seed = seed if seed is not None else int(os.environ["KN_TB_SEED"])
         self.rng = random.Random(self.seed)
         self.period = get_sim_steps(CLOCK_NS, "ns")
         self.model = LlcModel(self.cfg, self.seed)

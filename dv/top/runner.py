@@ -5,6 +5,7 @@ import os
 
 import pytest
 
+import kn_cases
 import kn_sim
 from model import FULL, LAYOUT
 
@@ -51,8 +52,10 @@ def output_dir(testcase, config):
     return kn_sim.BUILD / (f"{testcase}_full" if config == "full" else testcase)
 
 
-def run_top(module, testcase, config="layout", seed=1, timeout=None):
+def run_top(module, testcase, config="layout", seed=None, timeout=None):
     """Run one cocotb test of dv/top/<module>.py on a named configuration."""
+    if seed is None:
+        seed = kn_cases.load("top_seed")["seed"]
     cfg = CONFIGS[config]
     out = output_dir(testcase, config)
     out.mkdir(parents=True, exist_ok=True)
