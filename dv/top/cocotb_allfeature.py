@@ -20,15 +20,15 @@ TRAFFIC_PARTITIONS = 4
 STORM_PARTITION = 5
 ECC_PARTITION = 62
 PROBE_PARTITION = 63
-HINTS = [Hint.NORMAL, Hint.NORMAL, Hint.NORMAL, Hint.RETAIN, Hint.STREAM, Hint.NO_ALLOCATE]
 CASES = kn_cases.load("top_allfeature")
+CHOICES = CASES["choices"]
+HINTS = [Hint[name] for name in CHOICES["hints"]]
 POWER_MASKS = CASES["power_masks"]
 # The reserved burst type 3 has no Burst member and stays a plain number
 ILLEGAL_SHAPES = [(length, size, Burst(burst) if burst <= Burst.WRAP else burst)
                   for length, size, burst in CASES["illegal_shapes"]]
 SHAPES = legal_shapes()
-ECC_STEPS = ["data_single", "data_double", "tag_single", "tag_double_other", "data_double_evicted",
-             "data_single_scrub", "tag_double_pending"]
+ECC_STEPS = CASES["ecc_steps"]
 # A step whose flip no write took is run again, at most this many times in a row
 ECC_RETRIES = 3
 
@@ -447,14 +447,14 @@ class AllFeatures:
         part = rng.randrange(TRAFFIC_PARTITIONS)
         choice = rng.random()
         if choice < 0.4:
-            mask = rng.choice([0xFFFF, 0x00FF, 0xF000, 0x0001, 0x0000, rng.getrandbits(16)])
+            mask = rng.choice(CHOICES["way_masks"] + [rng.getrandbits(16)])
             await self.regs.set_partition(part, mask=mask)
         elif choice < 0.8:
-            capacity = rng.choice([4, 16, 64, 200, self.cfg.lines_per_slice])
+            capacity = rng.choice(CHOICES["capacities"] + [self.cfg.lines_per_slice])
             await self.regs.set_partition(part, capacity=capacity)
             self.tb.quota.set_quota(part, capacity)
         else:
-            await self.regs.set_partition(part, stash=rng.choice([0, 2, 8, self.cfg.lines_per_slice]))
+            await self.regs.set_partition(part, stash=rng.choice(CHOICES["stash_limits"] + [self.cfg.lines_per_slice]))
 
     async def power_change(self):
         if self.power_busy:
@@ -475,8 +475,8 @@ class AllFeatures:
         """A regulated partition commits at most BURST + RATE x (T / 256 + 1) + 16 misses in T cycles."""
         rng = self.rng
         part = rng.randrange(TRAFFIC_PARTITIONS)
-        rate = rng.choice([16, 32, 64])
-        burst = rng.choice([4, 16])
+        rate = rng.choice(CHOICES["regulator_rates"])
+        burst = rng.choice(CHOICES["regulator_bursts"])
         slice_index = rng.randrange(self.cfg.num_slices)
         await self.regs.write_fields("PART_REGULATOR", part, rate=rate, burst=burst, enable=1)
         start = self.tb.now()
@@ -520,7 +520,7 @@ class AllFeatures:
                 await event()
 
     async def share_change(self):
-        await self.regs.write_fields("INTERNAL_SHARE", slots=self.rng.choice([4, 8, 16]))
+        await self.regs.write_fields("INTERNAL_SHARE", slots=self.rng.choice(CHOICES["share_slots"]))
 
     # Quiet points
 
@@ -838,11 +838,11 @@ class AllFeatures:
     async def phase(self, index):
         tb = self.tb
         rng = self.rng
-        self._backpressure(rng.choice([0.0, 0.2, 0.4]) if index else 0.0)
-        tb.set_memory_timing(read_latency=rng.choice([20, 40, 80]),
-                             write_latency=rng.choice([20, 40, 80]))
+        self._backpressure(rng.choice(CHOICES["backpressure"]) if index else 0.0)
+        tb.set_memory_timing(read_latency=rng.choice(CHOICES["read_latencies"]),
+                             write_latency=rng.choice(CHOICES["write_latencies"]))
         if index % 2:
-            await self.regs.write_fields("SCRUB_CTRL", enable=1, interval=rng.choice([16, 64, 256]))
+            await self.regs.write_fields("SCRUB_CTRL", enable=1, interval=rng.choice(CHOICES["scrub_intervals"]))
         count = self.operations // (self.phases * self.cfg.num_ports)
         traffic = [cocotb.start_soon(self.port_stream(port, count)) for port in tb.ports]
         if index == self.reset_phase:
