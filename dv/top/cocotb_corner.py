@@ -122,13 +122,10 @@ def _release_w(memory):
     channel.pause = False
 
 
-# Offsets of the memory's W handshake from the read's AR handshake that the
-# read's lookups can meet: its pick (cycle 3 of an unloaded read) to the end
-# of its T5 (cycle 8), and one cycle more
-MEETING = range(3, 10)
-# Offsets asked for in turn: the meeting window, W accepted before the AR,
-# W accepted after the lookups, then the window again
-OFFSETS = list(MEETING) + [-2, -1, 0, 1, 2, 10, 11] + list(MEETING) + [4, 5, 6]
+# W offsets from the read's AR
+EVICTED_READ = kn_cases.load("top_corner")["read_of_evicted_line_during_w"]
+MEETING = range(EVICTED_READ["meeting"][0], EVICTED_READ["meeting"][1] + 1)
+OFFSETS = EVICTED_READ["offsets"]
 
 
 @cocotb.test()
