@@ -2,14 +2,14 @@
 
 import cocotb
 
+import kn_cases
 from model import Resp
 from top.cocotb_features import arm_ecc
 from top.env import KnTb
 from top.memory import Timing
 from top.stimulus import random_line
 
-# Bit pairs inside the tag field of the codeword, one per pending way
-FLIPS = ((9, 12), (10, 14), (11, 15))
+FLIPS = kn_cases.load("top_ecc_repair")["tag_double_several_pending_ways"]["flips"]
 
 
 async def flip_next_tag(tb, slice_index, bits):
