@@ -10,6 +10,7 @@ from top.memory import Timing
 from top.stimulus import FULL, lines_of_slice, random_line
 
 POWER = kn_cases.load("top_power")
+CASES = kn_cases.load("top_review3")
 
 # Data banks are selected by set[1:0]
 BANKS = 4
@@ -364,7 +365,7 @@ async def exclusive_miss_then_hit_same_id(dut):
     covered = 0
     rounds = 0
     for port_index, port in enumerate(tb.ports):
-        for gap in (0, 1, 2, 4, 8, 16, 40):
+        for gap in CASES["exclusive_miss_then_hit_same_id"]["gaps"]:
             for order in ("hit_line_first", "missing_line_first"):
                 base = 0x65_0000_0000 + (port_index * 0x100 + rounds) * 0x1_0000
                 line_x, line_z = lines_of_slice(cfg, target, 2, start=base)
