@@ -75,7 +75,9 @@ At the end the test waits until every request is answered, starts a clean of all
 Test inputs
 -----------
 
-The inputs that the tests read are kept apart from the code in ``dv/tests/cases``, one TOML file per test module or theme: the seeds of the random tests, the sizes and parameters that the unit tests run at, the tables of burst shapes and strobes, and the WAY_POWER sequences. The tests read them with the standard ``tomllib`` through ``dv/kn_cases.py``, so a missing file or key fails the test. ``dv/tests/fixtures`` is for inputs taken from outside the project, and there are none.
+The inputs that the tests read are kept apart from the code in ``dv/tests/cases``, one TOML file per test module or theme: the seeds of the random tests, the sizes and parameters that the unit tests run at, the tables of burst shapes, strobes, offsets and bit flips of the directed tests, the WAY_POWER sequences, and the pools that the all-feature test draws from. The tests read them with the standard ``tomllib`` through ``dv/kn_cases.py``, so a missing file or key fails the test. ``dv/tests/fixtures`` is for inputs taken from outside the project, and there are none.
+
+A test that runs one stimulus per parameter set has the seed of each set written out. Values that the design or the specification fixes, such as widths, the 64 MSHRs or the replay backstop of 1,024 cycles, stay in the test code.
 
 .. list-table::
    :header-rows: 1
@@ -83,8 +85,10 @@ The inputs that the tests read are kept apart from the code in ``dv/tests/cases`
 
    * - file
      - contents
+   * - ``top_seed.toml``
+     - the seed of every top-level test that does not name its own
    * - ``top_allfeature.toml``
-     - seeds, operations and phases of both sizes of the all-feature test, its WAY_POWER sequence and the shapes that the ports answer themselves
+     - seeds, operations and phases of both sizes of the all-feature test, its WAY_POWER sequence, the shapes that the ports answer themselves, the order of the ECC steps, and the pools of hints, partition settings, regulator settings, INTERNAL_SHARE slots, backpressure, memory latencies and scrub intervals
    * - ``top_random.toml``
      - seeds and burst counts of the random tests
    * - ``top_bursts.toml``
@@ -95,8 +99,22 @@ The inputs that the tests read are kept apart from the code in ``dv/tests/cases`
      - slice, sets, tags, memory latencies, hold time and miss counts of the two in-flight measurements
    * - ``top_replay.toml``
      - the seed, memory latency and reads of the replay backstop test at the ports
-   * - ``unit_common.toml``, ``unit_csr.toml``, ``unit_data.toml``, ``unit_dist.toml``, ``unit_ingress.toml``, ``unit_maint.toml``, ``unit_mshr_mem.toml``, ``unit_tagpipe.toml``
-     - sizes, parameter tables and per-test seeds of the unit tests
+   * - ``top_corner.toml``
+     - the meeting window and the W offsets of the read of an evicted line during its write-back
+   * - ``top_ecc_repair.toml``
+     - the tag bit pairs flipped in the pending ways
+   * - ``top_review3.toml``
+     - the gaps between the two exclusive reads of the miss-then-hit case
+   * - ``unit_common.toml``
+     - parameter tables of the shared primitives and the seed of each random test by build name
+   * - ``unit_csr.toml``
+     - the two sizes of ``kn_csr`` and the seed of each test
+   * - ``unit_dist.toml``
+     - sizes, burst counts and seeds of the ``kn_dist`` runs
+   * - ``unit_tagpipe.toml``
+     - sets, the seed of every tag-pipeline and replay-queue test, the tag bit flips and the set of the pending-way tests, and the filler picks and older entries of the replay-queue tests
+   * - ``unit_data.toml``, ``unit_ingress.toml``, ``unit_maint.toml``, ``unit_mshr_mem.toml``
+     - sizes, parameter tables and per-test seeds of the other unit tests
 
 Reference model
 ===============
