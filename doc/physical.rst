@@ -1247,11 +1247,11 @@ macros, so both are flops, twice the bits of the old table.
      - acknowledgement lane
      - 8,051 (0)
      - 1,023.3
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_dist_rsp_ack SIZE=layout``
+     - 647.2 / 1,176.3
+     - 3.1 / 8.8
+     - 0, 0
+     - 1 h 48 min, 4.5 GB
+     - ``make synth UNIT=kn_dist_rsp_ack SIZE=layout``, ``make pnr UNIT=kn_dist_rsp_ack``
 
 The synthesis columns are of the current RTL of main (``kn_replay_q`` with the
 age limit of its pick), measured by ``make
@@ -2182,8 +2182,10 @@ read-line ``kn_dist_rsp`` the units were not synthesized at the full size on
 their own.
 
 ``make pnr`` is signed off for ``kn_maint``, ``kn_csr``, ``kn_tp_commit``,
-``kn_tp_errors``, ``kn_mem_stat`` and the read-line ``kn_dist_rsp`` on the
-current RTL. ``kn_tp_commit`` has 1,632
+``kn_tp_errors``, ``kn_mem_stat`` and both lanes of ``kn_dist_rsp`` (the
+read-line ``kn_dist_rsp`` and ``kn_dist_rsp_ack``) on the current RTL. The
+``kn_dist_rsp_ack`` layout took 1 hour 48 minutes while the machine ran at a
+load of about 21 on eight cores, most of it in detailed routing. ``kn_tp_commit`` has 1,632
 pins and about 1,500 cells, so its first run stopped at pin placement (a die
 from 40% utilization has a perimeter of about 88 um with room for 856 pins). It
 was signed off on a 50 x 50 um die at 13% utilization, with hold met at

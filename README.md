@@ -77,7 +77,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 22 block
 | `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,126 (11) | 336.7 | not run | | | |
 | `kn_dist_port_io` | part of `kn_dist`: I/O port, the same modules | 35,966 (11) | 366.6 | not run | | | |
 | `kn_dist_rsp` | part of `kn_dist`: read-line lane | 13,977 (18) | 827.7 | 585.7 / 1,121.2 | 6.1 / 1.4 | 0, 0 | 4 h 18 min, 10.3 GB |
-| `kn_dist_rsp_ack` | part of `kn_dist`: acknowledgement lane | 8,051 (0) | 1,023.3 | not run | | | |
+| `kn_dist_rsp_ack` | part of `kn_dist`: acknowledgement lane | 8,051 (0) | 1,023.3 | 647.2 / 1,176.3 | 3.1 / 8.8 | 0, 0 | 1 h 48 min, 4.5 GB |
 
 ## Known issues
 
@@ -90,7 +90,7 @@ Timing and synthesis
 - Laid out alone with the 30% port budgets, kn_atomic misses by 246.1 ps on a path that crosses the block from `retire_idx_i` to `match_t2_o` (`make synth UNIT=kn_atomic SIZE=layout`). Inside kn_tagpipe the same logic meets the clock.
 
 Layout
-- Of the 22 layout blocks (table above), kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_mem_stat and the read-line kn_dist_rsp are signed off on the current RTL (kn_tp_commit with hold met at exactly 0.0 ps), and kn_ingress on an older netlist (its last run needed 16 GB, which the shared machine could not give it again). The kn_data_bank layout failed twice: the first run at clock tree synthesis on hold at the macros' write data pins (the macro placer spread the 48 macros, so their clock latencies spanned about 600 ps), and the second, with the macros placed by syn/kn_data_bank_macros.tcl as one compact array around three channels, reached the setup repair after clock tree synthesis with all 576 `rdata_o` outputs failing (-330 ps before repair, -170.6 ps when it was stopped after 43 minutes to free the machine); whether the macro clock latency or the read path causes it is not measured yet (`make pnr UNIT=kn_data_bank` now writes kn_clock.rpt for that). The first kn_data_issue layout misses setup by 57.2 ps at WC on its `issue_rec_o` outputs, which synthesis met by only 3.0 ps under the 30% port budget (`make pnr UNIT=kn_data_issue`). The other 13 blocks have not been laid out: a layout takes 30 minutes to over 4 hours here, and only one runs at a time. kn_mem_wr (49,591 cells) and kn_mshr (40,129) are over the 40,000-cell limit and refused. The own logic of kn_tagpipe (kn_tp_correct, kn_tp_decide, kn_tp_prep, kn_stash), kn_data, kn_mem, kn_slice and kn_top lies in no block, because `make pnr` cannot lay a parent out with its blocks as hard macros.
+- Of the 22 layout blocks (table above), kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_mem_stat and both lanes of kn_dist_rsp (kn_dist_rsp and kn_dist_rsp_ack) are signed off on the current RTL (kn_tp_commit with hold met at exactly 0.0 ps), and kn_ingress on an older netlist (its last run needed 16 GB, which the shared machine could not give it again). The kn_data_bank layout failed twice: the first run at clock tree synthesis on hold at the macros' write data pins (the macro placer spread the 48 macros, so their clock latencies spanned about 600 ps), and the second, with the macros placed by syn/kn_data_bank_macros.tcl as one compact array around three channels, reached the setup repair after clock tree synthesis with all 576 `rdata_o` outputs failing (-330 ps before repair, -170.6 ps when it was stopped after 43 minutes to free the machine); whether the macro clock latency or the read path causes it is not measured yet (`make pnr UNIT=kn_data_bank` now writes kn_clock.rpt for that). The first kn_data_issue layout misses setup by 57.2 ps at WC on its `issue_rec_o` outputs, which synthesis met by only 3.0 ps under the 30% port budget (`make pnr UNIT=kn_data_issue`). The other 12 blocks have not been laid out: a layout takes 30 minutes to over 4 hours here, and only one runs at a time. kn_mem_wr (49,591 cells) and kn_mshr (40,129) are over the 40,000-cell limit and refused. The own logic of kn_tagpipe (kn_tp_correct, kn_tp_decide, kn_tp_prep, kn_stash), kn_data, kn_mem, kn_slice and kn_top lies in no block, because `make pnr` cannot lay a parent out with its blocks as hard macros.
 - `make gls` passes on all 22 blocks on the current RTL (13 min). `make gls-top` passes the top-level smoke test on the layout-size kn_top netlist of the RTL before the replay pick's age limit (52 min for the gate-level part, at most 5.1 GB in one process); it was run in two parts on the netlist that its synthesis had just written, not as one uninterrupted command.
 
 Verification
