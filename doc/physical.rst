@@ -396,8 +396,13 @@ utilization die would be smaller, the block gets a square die of that perimeter
 with a 5 um core margin (syn/config.mk). For example, ``kn_tp_commit`` has
 1,632 pins and 162 um2 of cells, so it is laid out on a 51 x 51 um die instead
 of about 22 x 22 um, where its first run had found only 856 pin positions.
-Every other block laid out so far fits its pins on the utilization die.
-``kn_data_bank`` keeps its own die for the macro array.
+Every other block laid out so far fits its pins on the utilization die. Of
+the blocks not laid out yet, ``kn_data_read`` (3,663 pins, 1,360 um2 of cells)
+and ``kn_data_port`` (3,990 pins, 1,885 um2) get dies of 115 and 125 um,
+where 40% utilization would give about 60 and 71 um (pin counts and areas from
+``make synth UNIT=kn_data_read SIZE=layout`` and ``make synth
+UNIT=kn_data_port SIZE=layout``). ``kn_data_bank`` keeps its own die for the
+macro array.
 
 Constraints
 -----------
