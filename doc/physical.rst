@@ -491,7 +491,15 @@ cycle because its worst path starts at the row locks (``lock_set_i``), which
 ``kn_data`` drives straight from its stage registers but the block build
 times with the 705 ps input budget. In the same synthesis the worst path
 through the issue record, from ``mshr_data_sec_valid_i`` into a way enable of
-bank 0, has 555.4 ps of slack. The row and way then enter ``kn_data_port``
+bank 0, has 555.4 ps of slack. With this budget the second layout of
+``kn_data_issue`` (``make pnr UNIT=kn_data_issue``) meets ``issue_rec_o`` by
+103.9 ps at the slow corner, but three ``bank_read_o`` outputs miss by 1.3 ps
+and ``issue_full_o`` and ``fill_write_o`` meet by only 5.7 and 10.8 ps. All of
+these paths start at the row lock inputs (``lock_set_i`` and ``lock_way_i``),
+which the block build times with the 705 ps input budget, while ``kn_data``
+drives them from its stage registers and they arrive there by 115 ps in the
+same synthesis. The block keeps the common budget at those inputs and is not
+signed off. The row and way then enter ``kn_data_port``
 and ``kn_data_bank`` on inputs that their own builds time with the common
 705 ps input budget, although they arrive after the issue logic, so for this
 path only the ``kn_data`` synthesis and ``kn_top`` time the whole.
@@ -1171,11 +1179,11 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_data``
      - bank issue
      - 2,231 (0)
-     - 3.0
-     - -57.2 / 458.2, not signed off (first run, ``issue_rec_o`` outputs under the 30% port budget)
-     - 32.0 / 29.0
+     - 22.3
+     - -1.3 / 502.6, not signed off (second run, 3 ``bank_read_o`` outputs)
+     - 33.0 / 29.5
      - 0, 0
-     - 23 min, 3.1 GB
+     - 23 min, 3.4 GB
      - ``make synth UNIT=kn_data_issue SIZE=layout``, ``make pnr UNIT=kn_data_issue``
    * - ``kn_data_port``
      - ``kn_data``
@@ -2205,8 +2213,8 @@ microarchitecture*, "Networks and credits"), so the macro pins are driven by
 the unit's own flops, and the port timing, the delivery cycle and the credit
 cycle stay as they were. The layout of that RTL is the signed-off one.
 ``make pnr`` has not run for ``kn_dist_port`` (36,126 cells, under the
-limit), nor for any block of section "Layout blocks" that has no sign-off in
-its table. The first ``kn_ingress`` layout stopped at clock
+limit), nor for any other block whose row in the table "Layout blocks at the layout
+size" says not run. The first ``kn_ingress`` layout stopped at clock
 tree synthesis, where hold repair ran out of its buffer allowance after 8,855
 buffers with the ports timed from the ideal clock edge. The second, with the
 reference pin, found no hold violation there and is signed off (2 hours 51
