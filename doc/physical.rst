@@ -609,7 +609,10 @@ T3, and ``kn_replay_q`` ran again after the age limit of its pick. Each ran on t
 the layout size". ``make gls`` over all 22 blocks passed in 13 minutes with
 the netlists in place, most of it the timing report that each block's
 synthesis step writes again, and no process went above 0.62 GB (peak resident
-size from ``/usr/bin/time -v``). The flow
+size from ``/usr/bin/time -v``). On the release RTL ``make gls`` ran again from
+a clean clone, with every block synthesized anew, on two cores of the loaded
+machine (``taskset -c 0,1``), and every block passed in 53 minutes with a peak
+of 0.6 GB. The flow
 synthesizes a block only when its netlist is missing or older than its
 sources, so most of a first run is synthesis.
 
@@ -795,6 +798,16 @@ then took 4 minutes and 2.9 GB for the whole netlist in one run, and
 two of them at a time. The -O0 compile of that hierarchical model (73 MB of
 C++) took 14 minutes with two jobs and 1 GB, and the model ran 5,000 cycles
 with its inputs idle in 18 seconds.
+
+On the release RTL ``make gls-top`` ran as one command from a clean clone,
+with ``KN_BUILD_JOBS=1``, on the machine shared with the full-size synthesis,
+the full-size tests, CI runs and layouts. It passed in 3 hours 52 minutes with
+at most 5.1 GB in one process (``/usr/bin/time -v``). Of that, the synthesis
+of ``make synth UNIT=kn_top SIZE=layout`` with its timing steps took most of
+the time (Yosys alone 2 hours 12 minutes), the Verilator runs of the 15
+hierarchical blocks and the C++ compile 48 minutes (2,865 s), and the smoke
+test 191 s. The run before it, on the RTL before the age limit of the replay
+pick, is kept below for the figures of each step.
 
 On the RTL before the age limit of the replay pick (the one later change,
 inside ``kn_replay_q``) the smoke test passes on the layout-size ``kn_top``
@@ -1005,8 +1018,8 @@ At the full size the worst path of ``kn_csr`` is the error-log arbitration
 over sixteen slices, from ``slice_csr_err_valid_i[12]`` to
 ``csr_slice_err_ready_o[11]`` (depth 12). It is a feedthrough from valid to
 ready and still has 339 ps of slack after the 705 ps budget at each port. Both runs together took 3 minutes with a
-peak of 380 MB. The other units and ``kn_top`` have not been synthesized at
-the full size on the current RTL.
+peak of 380 MB. Every unit was timed at the full size on the release RTL
+within the full-size ``make synth`` of ``kn_top`` (section "Timing of kn_top").
 
 The full-size ``kn_dist_rsp`` of the read-line lane holds sixteen slice RAMs of
 40 x 521 bits (nine fakeregfile_64x64 macros each), the write register of each
@@ -1022,7 +1035,8 @@ the slice output multiplexer. The run took 27 minutes with a peak of 1.5 GB. The
 full-size ``kn_dist_port`` differs from
 the layout one only in the request-side credits and valids of sixteen slices,
 and its run took 49 minutes with a peak of 0.5 GB on a machine loaded about three times over. The acknowledgement lane of
-``kn_dist_rsp`` has not been synthesized at the full size.
+``kn_dist_rsp`` has been timed at the full size only within ``kn_top``
+(section "Timing of kn_top").
 
 The searched fields of the ``kn_mshr`` records are a packed array of flops and
 the fields read by index come from five ``kn_ram_1r1w`` copies. Its run took
@@ -1120,11 +1134,11 @@ macros, so both are flops, twice the bits of the old table.
      - replay queue
      - 10,873 (0)
      - 488.2
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_replay_q SIZE=layout``
+     - 313.9 / 649.6
+     - 33.6 / 22.7
+     - 0, 0
+     - 35 min, 5.8 GB
+     - ``make synth UNIT=kn_replay_q SIZE=layout``, ``make pnr UNIT=kn_replay_q``
    * - ``kn_atomic``
      - ``kn_tagpipe``
      - exclusive monitors
@@ -1289,7 +1303,9 @@ fakeregfile_64x64 macro, and has not been repeated, because its last run needed
 utilization and ``kn_ingress`` 44,222 and 9 macros at 42%. ``kn_maint`` took 31
 minutes of flow steps with a peak of 5.4 GB. An earlier ``kn_csr`` layout, with
 the ports timed from the ideal clock edge, needed 1,162 hold buffers at clock
-tree synthesis where the reference-pin runs need a handful.
+tree synthesis where the reference-pin runs need a handful. ``kn_replay_q``
+was laid out on the release RTL (with the age limit of its pick) and is signed
+off: its detailed routing took 21 of its 35 minutes.
 
 Worst paths
 ~~~~~~~~~~~
@@ -1475,9 +1491,132 @@ its own and the unloaded read hit stays at 13 cycles.
 Timing of kn_top
 ~~~~~~~~~~~~~~~~
 
+The release RTL was synthesized and timed at both sizes from clean clones of
+main. At the full size ``make synth`` took 70 minutes in Yosys and the timing
+step (syn/hier_timing.py) 1 hour 49 minutes, most of it in the ``kn_data``
+run (5,314 s, 1.5 GB), because the other unit runs went side by side with it
+under the same inputs. The largest run, ``kn_top`` with slice 0 in gates,
+took 426 s with 5.4 GB. At the layout size the synthesis of ``make gls-top``
+(``make synth UNIT=kn_top SIZE=layout``) took 2 hours 12 minutes in Yosys on
+a machine loaded about three times over.
+
+.. list-table:: kn_top timing on the release RTL (``make synth`` at the full size, the synthesis of ``make gls-top`` at the layout size)
+   :header-rows: 1
+
+   * - unit or figure
+     - full size: cells (macros) of one instance
+     - full size: slack alone / in kn_top within the slew limit (ps)
+     - layout size: cells (macros) of one instance
+     - layout size: slack alone / in kn_top within the slew limit (ps)
+   * - ``kn_top``, whole design
+     - 10,941,131 (11,424), 19.67 mm2
+     - worst 38.6 within the slew limit, -10,469.7 over all paths
+     - 1,054,306 (574), 0.76 mm2
+     - worst 106.0 within the slew limit, -448.3 over all paths
+   * - ``kn_ingress``
+     - 105,841 (10)
+     - 155.4 / 516.6
+     - 30,441 (10)
+     - 326.0 / 654.1
+   * - ``kn_tagpipe``
+     - 137,205 (277)
+     - 269.1 / 38.6
+     - 116,050 (39)
+     - 330.4 / 107.4
+   * - ``kn_mshr``
+     - 41,990 (14)
+     - 40.0 / above 539.7
+     - 40,622 (14)
+     - 35.9 / 698.7
+   * - ``kn_mem``
+     - 54,999 (11)
+     - 232.3 / above 539.7
+     - 55,793 (11)
+     - 226.2 / 881.3
+   * - ``kn_data``
+     - 299,773 (384)
+     - 207.5 / 429.1
+     - 225,886 (192)
+     - 130.5 / 420.7
+   * - ``kn_maint``
+     - 4,253 (0)
+     - 911.8 / above 539.7
+     - 4,317 (0)
+     - 829.8 / 952.1
+   * - ``kn_dist`` (all ports and both lanes)
+     - 619,209 (286)
+     - 93.2 in kn_top
+     - 98,947 (40)
+     - 106.0 in kn_top
+   * - ``kn_dist_rsp``, read-line lane
+     - 186,455 (144)
+     - 375.3 / above 539.7
+     - 13,994 (18)
+     - 826.2 / above 1,082.8
+   * - ``kn_dist_rsp``, acknowledgement lane
+     - 37,333 (32)
+     - 652.6 / above 539.7
+     - 8,627 (0)
+     - 1,010.2 / above 1,082.8
+   * - ``kn_csr`` (flattened into kn_top)
+     - 10,746 (2)
+     - 528.9 in kn_top
+     - 7,783 (2)
+     - 709.1 in kn_top
+
+"Alone" is the unit's own run with the common port budgets, and "in kn_top"
+the worst endpoint of the unit's instance in the ``kn_top`` runs, counting
+only paths within the slew limit ("above" where the run reports no path
+under that figure). Every path within the slew limit meets 2.35 ns at both
+sizes. At the full size the worst such path is the way power-down path of
+*Knighton-LLC design review*, section "Timing of the way power-down path",
+from ``maint_data_pwr_down_o[2]`` of ``kn_maint`` into ``prep_t3_q[0]`` of
+``kn_tagpipe`` (38.6 ps, depth 51), and within ``kn_dist`` the reorder
+buffer of a port (93.2 ps). Over all paths the worst at the full size starts
+at ``share_slots_q`` of ``kn_csr``, whose unbuffered net reaches all sixteen
+slices, and at the layout size at the replay queue through the pick of
+``kn_ingress`` as below. Both miss for want of buffering on nets between
+separately mapped modules.
+
+With those nets buffered (``make synth-buffered``, section "Buffered paths
+between units") the release RTL gives these figures. The full-size run took
+26 minutes with a peak of 7.8 GB, and the layout-size run 10 minutes with
+3.5 GB.
+
+.. list-table:: Buffered paths on the release RTL
+   :header-rows: 1
+
+   * - figure
+     - full size (``make synth-buffered``)
+     - layout size (``make synth-buffered SIZE=layout``)
+   * - worst path of the run
+     - -83.0 ps, inside ``kn_rob`` of a ``kn_dist`` port, ``burst_q`` to ``head_q`` (depth 63)
+     - -143.0 ps, the way power-down path
+   * - way power-down path, ``maint_data_pwr_down_o`` to ``prep_t3_q[0]``
+     - -80.7 ps (depth 66)
+     - -143.0 ps (depth 67)
+   * - other paths between slice-0 units, worst
+     - 297.7 ps, ``kn_mshr`` to the bank command of ``kn_data``
+     - 270.9 ps, the same path
+   * - paths between ``kn_dist`` parts, worst
+     - 339.6 ps, read-line lane to a reorder buffer
+     - 399.1 ps, the same path
+   * - paths between slice 0 and ``kn_dist``, worst
+     - 1,136.9 ps
+     - 1,573.3 ps
+
+The power-down path and its proposed fix are in *Knighton-LLC design review*,
+section "Timing of the way power-down path". The reorder-buffer paths stay
+inside one unit, so the inter-unit lines of the report do not show them. At
+the layout size the same buffering leaves 256 endpoints inside ``kn_rob`` at
+-101.3 ps. ``kn_dist_port`` meets the clock in its own synthesis (336.7 ps at
+the layout size), so the miss comes from buffers that ``repair_design``
+inserts before placement on the high-fanout nets of the reorder buffer, and
+whether placement and timing repair close it is not known.
+
 The first figures with the tag-pipeline T2/T3 split, the MSHR repair with its
-hold and the replay backstop are of the layout size, on the RTL before the age
-limit of the replay pick. They
+hold and the replay backstop were of the layout size, on the RTL before the age
+limit of the replay pick, and are kept for their path details. They
 come from the synthesis that ``make gls-top`` runs first, which is the same
 run as ``make synth UNIT=kn_top SIZE=layout``. Yosys took 56 minutes with a
 peak of 1.3 GB and the timing step 89 minutes with at most 2.4 GB in one run,
@@ -1616,15 +1755,7 @@ The unit runs took 2,461 s for ``kn_data`` with 1.1 GB, 433 s for
 gates took 937 s with 2.4 GB, and the run with the slices as models 220 s
 with 0.6 GB.
 
-A full-size ``make synth`` of the RTL before the age limit of the replay pick
-finished its Yosys step in 3 hours 42 minutes with a peak of 1.9 GB, nearly all
-of it in the ABC runs of the units, on a machine loaded about three times over.
-Its netlist is about 10.95 million cells with 11,424 macros (6,144
-fakeram7_256x256, 4,516 fakeregfile_128x64 and 764 fakeregfile_64x64) and
-19.67 mm2 (synth_stat.txt of that run). Its timing steps were stopped
-unfinished, so the table below is still of older RTL.
-
-The full-size timing run before that was made on the RTL before the
+An earlier full-size timing run was made on the RTL before the
 latest area changes (the ``kn_tagpipe`` monitor compares, the ``kn_mshr``
 record copies, the ``kn_mem`` W path, the ``kn_dist_port`` reduction, the
 registered ``kn_dist_rsp`` writes and the RAM mapping rule). Yosys took 2 hours
@@ -2191,13 +2322,11 @@ on the RTL before the fault fixes, the data path timing change and the
 fakeram7_256x256, 4,506 fakeregfile_128x64 and 364 fakeregfile_64x64), and
 20.1 mm2 of cells and macros, of which 18.2 mm2 are macros. OpenROAD then
 linked the 117 MB netlist into one flat database, and that step was killed at
-18 GB. The timing step of "Timing kn_top" replaces that link, and its first
-run on this netlist is described under "Timing of kn_top". Apart from ``kn_csr``, ``kn_maint``, ``kn_ingress``, ``kn_tagpipe``, ``kn_dist_port`` and the
-read-line ``kn_dist_rsp`` (table "Synthesis at the full size") the units were not synthesized at the full size on
-their own.
+18 GB. The timing step of "Timing kn_top" replaces that link, and its run on the
+release RTL is described under "Timing of kn_top".
 
 ``make pnr`` is signed off for ``kn_maint``, ``kn_csr``, ``kn_tp_commit``,
-``kn_tp_errors``, ``kn_mem_stat`` and both lanes of ``kn_dist_rsp`` (the
+``kn_tp_errors``, ``kn_replay_q``, ``kn_mem_stat`` and both lanes of ``kn_dist_rsp`` (the
 read-line ``kn_dist_rsp`` and ``kn_dist_rsp_ack``) on the current RTL. The
 ``kn_dist_rsp_ack`` layout took 1 hour 48 minutes while the machine ran at a
 load of about 21 on eight cores, most of it in detailed routing. ``kn_tp_commit`` has 1,632
@@ -2221,4 +2350,4 @@ tree synthesis, where hold repair ran out of its buffer allowance after 8,855
 buffers with the ports timed from the ideal clock edge. The second, with the
 reference pin, found no hold violation there and is signed off (2 hours 51
 minutes on a loaded machine, peak 16 GB). ``make gls-top`` passes on the
-RTL before the replay pick age limit (*Gate-level check*).
+release RTL (*Gate-level check*).

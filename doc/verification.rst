@@ -256,34 +256,62 @@ A build reads the ``kn_cfg_pkg`` of its size (``rtl/kn_cfg_layout.f`` or ``rtl/k
 
 Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the block in the enclosing model. There ``kn_slice_chk`` samples undriven nets and fails when reset ends, so the full build binds it to ``kn_mshr`` instead (``dv/top/kn_slice_hier_binds.sv``), whose ports carry the same five nets. Every other checker is bound to a unit inside the slice and runs inside the block as usual. The testbench reads only the ports of ``kn_tb_top``, so it does not need to see into the block.
 
-The last full-size run is of the RTL before the age limit of the replay pick, which is the only later change of the design (inside ``kn_replay_q``). It was started from a clean clone with ``make test-full FULL_JOBS=3``; the model build took 52 minutes, and the tests then shared the machine with a full-size synthesis, a layout and several builds, so each simulation got about a fifth of a core. The four tests below finished, all passed, and the others were stopped unfinished when the machine was needed. The all-feature test ran 94,044 cycles, which includes its final clean of all lines (30,824 cycles).
+The release was run at the full size from a clean clone of main at the release RTL with ``make test-full FULL_JOBS=4``. The model build took 2,111 s, and all 11 tests passed in 2 hours 48 minutes (10,054 s) on the shared 8-core machine, which also carried a full-size synthesis, a layout and CI runs. For the first half hour the simulations got about a fifth of a core each, so the run times below are longer than the CPU times. The tests took 16,574 CPU seconds together.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 26 20 20
 
-   * - full-size test, RTL before the replay pick's age limit
+   * - full-size test, release RTL
      - result
      - CPU seconds
      - run time
+   * - ``test_smoke_every_port_every_slice_full``
+     - passed
+     - 887
+     - 891 s
+   * - ``test_first_cycle_after_reset_full``
+     - passed
+     - 784
+     - 862 s
+   * - ``test_bursts_same_id_across_slices_full``
+     - passed
+     - 589
+     - 595 s
    * - ``test_two_slices_one_port_full``
      - passed
-     - 939
-     - 6,673 s
-   * - ``test_hit_mix_strobed_full``
-     - passed, 0.894 lines per cycle (at least 0.85)
-     - 1,617
-     - 7,809 s
+     - 885
+     - 3,428 s
+   * - ``test_random_hot_lines_full``
+     - passed
+     - 771
+     - 779 s
    * - ``test_read_hits_full``
      - passed, 1.000 lines per cycle (at least 0.95)
-     - 1,591
-     - 2,969 s
+     - 1,345
+     - 1,440 s
+   * - ``test_hit_mix_strobed_full``
+     - passed, 0.894 lines per cycle (at least 0.85)
+     - 1,540
+     - 4,142 s
+   * - ``test_miss_stream_clean_full``
+     - passed, 0.726 lines per cycle (at least 0.70)
+     - 2,768
+     - 2,905 s
+   * - ``test_miss_stream_dirty_full``
+     - passed, 0.708 lines per cycle (at least 0.50)
+     - 3,611
+     - 6,323 s
+   * - ``test_hit_latency_full``
+     - passed, 13 cycles worst of 10 ports and 16 slices (at most 14)
+     - 1,016
+     - 1,051 s
    * - ``test_all_features_full``
-     - passed, every phase, 94,044 cycles
-     - 2,617
-     - 9,749 s
+     - passed, every phase
+     - 2,376
+     - 5,021 s
 
-The table after it is of the run before that on older RTL. The full-size tests and what each adds are listed with the top-level tests below. The full-size tests were last run on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 35,000 cycles.
+The table after it is of an earlier run on older RTL, kept for its cycle counts. The full-size tests and what each adds are listed with the top-level tests below. That run was on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 35,000 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1615,13 +1643,13 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. ``make coverage`` on the same run reported 96.3% of the lines (3,726 of 3,870) and 96.8% of the branches (1,534 of 1,584) of rtl/, against the target of 90%, and a hit in every one of the 318 bins of the 41 cover points, merged from the databases of the 83 top-level tests, so the target passed (see Code coverage and Cover points). Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). ``make mutants-ci`` killed 27 of the 30 mutant rows with their tests, proved row 23 equivalent with its SymbiYosys miter and left rows 8 and 9, both in ``kn_ingress``, to their written waivers. The whole ``make ci`` took 4,197 s. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed. A later run of ``.ci/run`` with an empty HOME, on a clean clone of main after the age limit of the replay pick, ``test_replay_pick`` and the stronger top-level checks, used all eight cores: its test step ran 390 tests in 31 min 46 s with 389 passes and the same expected failure, ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in every one of the 318 bins of the 41 cover points, ``make formal`` passed all nine tasks (the six above and the ``replay`` backstop, pick and cover tasks), ``make mutants-ci`` gave the same result as above, and the whole run took 2,986 s.
+The release was checked by two runs of ``.ci/run``, each with an empty HOME on a clean clone of main. The first ran on the release RTL before the last three top-level tests and the move of the remaining test inputs into ``dv/tests/cases`` (commit 923dca8), on two cores (``taskset -c 0,1``) while the other six cores carried a full-size synthesis, the full-size tests and layouts. It passed in 3,774 s: its test step ran 390 tests in 2,550 s (42 min 30 s) with 389 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers (603 s with two jobs), and ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in all 318 bins of the 41 cover points. The second ran on the final commit of the release with all eight cores of the same loaded machine and passed in 2,148 s: 393 tests with 392 passes and the same expected failure in 1,272 s, all nine proof tasks, the same mutant result in 407 s, and 96.3% of the lines (3,752 of 3,895), 96.9% of the branches (1,542 of 1,591) and all 318 bins, merged from 86 top-level databases. No idle two-core machine was available, so the two-core figure is an upper bound for such a machine.
 
-These checks have not run on the RTL of this release:
+On the release RTL ``make test-full`` passed all 11 full-size tests (see Sizes), ``make model`` passed both models in 213 s on two cores (*Protocol models*), and ``make gls`` passed on all 22 layout blocks in 53 min on two cores with a peak of 0.6 GB.
 
-* ``make test-full``. Four full-size tests, the all-feature test among them, passed on the RTL before the age limit of the replay pick, and the other seven last passed on the RTL before the area changes (see Sizes). None has run on the current RTL.
-* ``make gls-top``, which passed on the layout-size ``kn_top`` netlist of the RTL before the age limit of the replay pick, run in two parts (*Synthesis and layout*, section "Gate-level check").
-* ``make model``, which is not part of CI. Its last results are in *Protocol models*.
+The runs before the release are kept below for their history. The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. ``make coverage`` on the same run reported 96.3% of the lines (3,726 of 3,870) and 96.8% of the branches (1,534 of 1,584) of rtl/, against the target of 90%, and a hit in every one of the 318 bins of the 41 cover points, merged from the databases of the 83 top-level tests, so the target passed (see Code coverage and Cover points). Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). ``make mutants-ci`` killed 27 of the 30 mutant rows with their tests, proved row 23 equivalent with its SymbiYosys miter and left rows 8 and 9, both in ``kn_ingress``, to their written waivers. The whole ``make ci`` took 4,197 s. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed. A later run of ``.ci/run`` with an empty HOME, on a clean clone of main after the age limit of the replay pick, ``test_replay_pick`` and the stronger top-level checks, used all eight cores: its test step ran 390 tests in 31 min 46 s with 389 passes and the same expected failure, ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in every one of the 318 bins of the 41 cover points, ``make formal`` passed all nine tasks (the six above and the ``replay`` backstop, pick and cover tasks), ``make mutants-ci`` gave the same result as above, and the whole run took 2,986 s.
+
+``make gls-top`` passed the smoke test on the layout-size ``kn_top`` netlist of the release RTL as one command from a clean clone (*Synthesis and layout*, section "Gate-level check"). Its simulation took 191 s.
 
 The status polls were checked against their budgets in two ways. With the budgets of ``dv/top/budget.py``, ``test_all_features_layout`` passed on seeds 11, 12 and 13, and the longest command or power change took 42% of its budget. In a copy of the testbench whose maintenance and power budgets were set to 100 cycles, ``test_maint_walk_internal_share`` failed with ``maintenance wait: STATUS.MAINT_BUSY still 1 at cycle 864 for maintenance clean of all lines started at cycle 762, past its budget of 100 cycles``, and ``test_power_down_under_traffic`` with ``way power wait: STATUS.POWER_BUSY still 1 at cycle 435 for way power change 0xffff to 0x00ff started at cycle 329, past its budget of 100 cycles``, in both cases at the first STATUS read after the budget ran out and well before the watchdog's 4,000 cycles. That copy was not kept.
 
