@@ -591,7 +591,7 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
 Timing of the way power-down path
 =================================
 
-After its nets between units are buffered, the layout-size ``kn_top`` has one path between slice-0 units that misses 2.35 ns, from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe`` (-143.0 ps, ``make synth-buffered SIZE=layout``). We traced it at the slow corner with ``report_checks`` in OpenROAD on that netlist (the ``make synth UNIT=kn_top SIZE=layout`` netlist of the RTL before the replay pick's age limit), with the same libraries, constraints and ``repair_design`` as ``make synth-buffered``, and then timed a change of ``kn_tp_array`` that removes it. The change is not in this release, whose RTL is frozen. It is proposed for the next version.
+After its nets between units are buffered, the layout-size ``kn_top`` has one path between slice-0 units that misses 2.35 ns, from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe`` (-143.0 ps, ``make synth-buffered SIZE=layout``). We traced it at the slow corner with ``report_checks`` in OpenROAD on that netlist (the ``make synth UNIT=kn_top SIZE=layout`` netlist of the RTL before the replay pick's age limit), with the same libraries, constraints and ``repair_design`` as ``make synth-buffered``, and then timed a change of ``kn_tp_array`` that removes it. The change is not in the current RTL, on which the full-size and gate-level runs were made. It is proposed for a later version.
 
 The path runs through two units and back within T2. The uncorrectable flags of the sixteen ways go from ``kn_tp_array`` to the repair lookup of ``kn_mshr``, whose repair record comes back into the T2 rebuild of ``kn_tagpipe`` and from there into the walk-scope compare of ``kn_tp_prep``. Bit 0 of ``kn_tp_prep_t`` is ``maint_in_scope``, which takes the entry of the operation's own way and compares it with the range of the walk command. The flag of a way is cleared for an off way, and the way-off vector is formed in the cycle, as the OR of ``pwr_down_q`` of ``kn_maint`` with the walk and cold registers of ``kn_tp_array``. The table follows the worst bit, ``pwr_down_q[2]``, through the units. Arrivals are in ps from the clock edge.
 
@@ -640,7 +640,7 @@ Two things make the path miss. Its start is late, because the way-off vector set
 
 The proposed change keeps every stage and moves the slow terms of the error flags out of T2.
 
-* The way-off vector becomes a register of ``kn_tp_array``, loaded from the power-down mask and the next state of the walk and cold registers. The tag RAMs take the power-down mask one cycle after ``kn_maint``, so that RAM gating and way-off still agree in every cycle. The data RAMs keep the timing of ``kn_maint``. A way therefore stays visible to lookups for one cycle after its data RAMs are deselected. By reading this is harmless, because the flush has left no valid tag in the way, which the release RTL already relies on for operations decided in T3 just before the power-down that reach the data banks in T5. Way init after a power-up is unchanged, and the tag RAMs are on again in the cycle in which ``kn_maint`` raises the init request, two cycles before the first walk write.
+* The way-off vector becomes a register of ``kn_tp_array``, loaded from the power-down mask and the next state of the walk and cold registers. The tag RAMs take the power-down mask one cycle after ``kn_maint``, so that RAM gating and way-off still agree in every cycle. The data RAMs keep the timing of ``kn_maint``. A way therefore stays visible to lookups for one cycle after its data RAMs are deselected. By reading this is harmless, because the flush has left no valid tag in the way, which the current RTL already relies on for operations decided in T3 just before the power-down that reach the data banks in T5. Way init after a power-up is unchanged, and the tag RAMs are on again in the cycle in which ``kn_maint`` raises the init request, two cycles before the first walk write.
 * The T2 error flags are settled in T1. The flags registered into T2 are blanked for the ways that are off in T1 or will be off in T2, and cleared for the tag writes that will be forwarded from T5 and T6, whose records are in T4 and T5 in T1. Only the T4 forward is left for T2, and it takes a per-way flag of its own, set where a T4 forward may clear an error, instead of the set compare that drives every forwarded entry bit. The entry forwarding is unchanged.
 * A bound checker asserts that the way-off register equals the RAM gating OR the walk and cold registers, that the RAM gating is the power-down mask of the cycle before, and that no tag write reaches a deselected way.
 
@@ -649,7 +649,7 @@ The proposed change keeps every stage and moves the slow terms of the error flag
    :widths: 40 20 20 20
 
    * - figure
-     - release RTL
+     - current RTL
      - with the change
      - measured by
    * - cells, area and worst slack of ``kn_tagpipe``
@@ -669,7 +669,7 @@ The proposed change keeps every stage and moves the slow terms of the error flag
      - 233.7 ps, from ``t2_op_q``
      - as above
 
-The worst slack of the unit run fell from 402.6 to 271.0 ps on a T3 path from ``set_tag_we_t4_q`` through ``kn_tp_correct``, ``kn_repl`` and ``kn_tp_decide`` to ``set_alloc_way_t4_q``. None of those modules was changed, but they were mapped differently in the two runs (``kn_repl`` 3,102.0 and 3,075.3 um2, ``kn_tp_decide`` 816.9 and 789.6 um2). A second run of the release RTL gave an identical netlist, so the mapping is repeatable and shifts with a change elsewhere in the unit. We have not found out how. The path is the same logic in both runs, so its slack moved with the mapping and not with a change of logic. With the unit netlist of the release RTL put into ``kn_top``, the power-down path has -91.5 ps instead of -143.0 ps, which shows how far the mapping alone moves it. The tag-pipeline unit tests (``dv/unit/tagpipe``, 46 passed and the one strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), the maintenance unit tests (``dv/unit/maint``, 10 passed) and the top-level tests ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way`` passed with the change, and so did ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe``. The other unit and top-level tests, the proofs and layout were not run with it.
+The worst slack of the unit run fell from 402.6 to 271.0 ps on a T3 path from ``set_tag_we_t4_q`` through ``kn_tp_correct``, ``kn_repl`` and ``kn_tp_decide`` to ``set_alloc_way_t4_q``. None of those modules was changed, but they were mapped differently in the two runs (``kn_repl`` 3,102.0 and 3,075.3 um2, ``kn_tp_decide`` 816.9 and 789.6 um2). A second run of the current RTL gave an identical netlist, so the mapping is repeatable and shifts with a change elsewhere in the unit. We have not found out how. The path is the same logic in both runs, so its slack moved with the mapping and not with a change of logic. With the unit netlist of the current RTL put into ``kn_top``, the power-down path has -91.5 ps instead of -143.0 ps, which shows how far the mapping alone moves it. The tag-pipeline unit tests (``dv/unit/tagpipe``, 46 passed and the one strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), the maintenance unit tests (``dv/unit/maint``, 10 passed) and the top-level tests ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way`` passed with the change, and so did ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe``. The other unit and top-level tests, the proofs and layout were not run with it.
 
 Decisions
 =========

@@ -609,7 +609,7 @@ T3, and ``kn_replay_q`` ran again after the age limit of its pick. Each ran on t
 the layout size". ``make gls`` over all 22 blocks passed in 13 minutes with
 the netlists in place, most of it the timing report that each block's
 synthesis step writes again, and no process went above 0.62 GB (peak resident
-size from ``/usr/bin/time -v``). On the release RTL ``make gls`` ran again from
+size from ``/usr/bin/time -v``). On the current RTL ``make gls`` ran again from
 a clean clone, with every block synthesized anew, on two cores of the loaded
 machine (``taskset -c 0,1``), and every block passed in 53 minutes with a peak
 of 0.6 GB. The flow
@@ -799,7 +799,7 @@ two of them at a time. The -O0 compile of that hierarchical model (73 MB of
 C++) took 14 minutes with two jobs and 1 GB, and the model ran 5,000 cycles
 with its inputs idle in 18 seconds.
 
-On the release RTL ``make gls-top`` ran as one command from a clean clone,
+On the current RTL ``make gls-top`` ran as one command from a clean clone,
 with ``KN_BUILD_JOBS=1``, on the machine shared with the full-size synthesis,
 the full-size tests, CI runs and layouts. It passed in 3 hours 52 minutes with
 at most 5.1 GB in one process (``/usr/bin/time -v``). Of that, the synthesis
@@ -1018,7 +1018,7 @@ At the full size the worst path of ``kn_csr`` is the error-log arbitration
 over sixteen slices, from ``slice_csr_err_valid_i[12]`` to
 ``csr_slice_err_ready_o[11]`` (depth 12). It is a feedthrough from valid to
 ready and still has 339 ps of slack after the 705 ps budget at each port. Both runs together took 3 minutes with a
-peak of 380 MB. Every unit was timed at the full size on the release RTL
+peak of 380 MB. Every unit was timed at the full size on the current RTL
 within the full-size ``make synth`` of ``kn_top`` (section "Timing of kn_top").
 
 The full-size ``kn_dist_rsp`` of the read-line lane holds sixteen slice RAMs of
@@ -1304,7 +1304,7 @@ utilization and ``kn_ingress`` 44,222 and 9 macros at 42%. ``kn_maint`` took 31
 minutes of flow steps with a peak of 5.4 GB. An earlier ``kn_csr`` layout, with
 the ports timed from the ideal clock edge, needed 1,162 hold buffers at clock
 tree synthesis where the reference-pin runs need a handful. ``kn_replay_q``
-was laid out on the release RTL (with the age limit of its pick) and is signed
+was laid out on the current RTL (with the age limit of its pick) and is signed
 off: its detailed routing took 21 of its 35 minutes.
 
 Worst paths
@@ -1491,7 +1491,7 @@ its own and the unloaded read hit stays at 13 cycles.
 Timing of kn_top
 ~~~~~~~~~~~~~~~~
 
-The release RTL was synthesized and timed at both sizes from clean clones of
+The current RTL was synthesized and timed at both sizes from clean clones of
 main. At the full size ``make synth`` took 70 minutes in Yosys and the timing
 step (syn/hier_timing.py) 1 hour 49 minutes, most of it in the ``kn_data``
 run (5,314 s, 1.5 GB), because the other unit runs went side by side with it
@@ -1500,7 +1500,7 @@ took 426 s with 5.4 GB. At the layout size the synthesis of ``make gls-top``
 (``make synth UNIT=kn_top SIZE=layout``) took 2 hours 12 minutes in Yosys on
 a machine loaded about three times over.
 
-.. list-table:: kn_top timing on the release RTL (``make synth`` at the full size, the synthesis of ``make gls-top`` at the layout size)
+.. list-table:: kn_top timing on the current RTL (``make synth`` at the full size, the synthesis of ``make gls-top`` at the layout size)
    :header-rows: 1
 
    * - unit or figure
@@ -1579,11 +1579,11 @@ slices, and at the layout size at the replay queue through the pick of
 separately mapped modules.
 
 With those nets buffered (``make synth-buffered``, section "Buffered paths
-between units") the release RTL gives these figures. The full-size run took
+between units") the current RTL gives these figures. The full-size run took
 26 minutes with a peak of 7.8 GB, and the layout-size run 10 minutes with
 3.5 GB.
 
-.. list-table:: Buffered paths on the release RTL
+.. list-table:: Buffered paths on the current RTL
    :header-rows: 1
 
    * - figure
@@ -2323,7 +2323,7 @@ fakeram7_256x256, 4,506 fakeregfile_128x64 and 364 fakeregfile_64x64), and
 20.1 mm2 of cells and macros, of which 18.2 mm2 are macros. OpenROAD then
 linked the 117 MB netlist into one flat database, and that step was killed at
 18 GB. The timing step of "Timing kn_top" replaces that link, and its run on the
-release RTL is described under "Timing of kn_top".
+current RTL is described under "Timing of kn_top".
 
 ``make pnr`` is signed off for ``kn_maint``, ``kn_csr``, ``kn_tp_commit``,
 ``kn_tp_errors``, ``kn_replay_q``, ``kn_mem_stat`` and both lanes of ``kn_dist_rsp`` (the
@@ -2350,4 +2350,4 @@ tree synthesis, where hold repair ran out of its buffer allowance after 8,855
 buffers with the ports timed from the ideal clock edge. The second, with the
 reference pin, found no hold violation there and is signed off (2 hours 51
 minutes on a loaded machine, peak 16 GB). ``make gls-top`` passes on the
-release RTL (*Gate-level check*).
+current RTL (*Gate-level check*).

@@ -38,7 +38,7 @@ runs past five minutes. Generated files go to ``model/build`` (set ``BUILD`` to 
      - 12,379,386
      - 118 s
 
-The times come from one ``make model`` on a clean clone of the release, run on two cores
+The times come from one ``make model`` on a clean clone of main, run on two cores
 (``taskset -c 0,1``) while the other six cores of the build machine carried synthesis and
 simulation. It passed in 213 s, compilation included, and needed 160 MB. On the same
 machine under a heavier load the ``kn_tagpipe`` model once took 508 s and failed the

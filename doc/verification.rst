@@ -256,13 +256,13 @@ A build reads the ``kn_cfg_pkg`` of its size (``rtl/kn_cfg_layout.f`` or ``rtl/k
 
 Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the block in the enclosing model. There ``kn_slice_chk`` samples undriven nets and fails when reset ends, so the full build binds it to ``kn_mshr`` instead (``dv/top/kn_slice_hier_binds.sv``), whose ports carry the same five nets. Every other checker is bound to a unit inside the slice and runs inside the block as usual. The testbench reads only the ports of ``kn_tb_top``, so it does not need to see into the block.
 
-The release was run at the full size from a clean clone of main at the release RTL with ``make test-full FULL_JOBS=4``. The model build took 2,111 s, and all 11 tests passed in 2 hours 48 minutes (10,054 s) on the shared 8-core machine, which also carried a full-size synthesis, a layout and CI runs. For the first half hour the simulations got about a fifth of a core each, so the run times below are longer than the CPU times. The tests took 16,574 CPU seconds together.
+The full-size tests were run from a clean clone of main at the current RTL with ``make test-full FULL_JOBS=4``. The model build took 2,111 s, and all 11 tests passed in 2 hours 48 minutes (10,054 s) on the shared 8-core machine, which also carried a full-size synthesis, a layout and CI runs. For the first half hour the simulations got about a fifth of a core each, so the run times below are longer than the CPU times. The tests took 16,574 CPU seconds together.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 26 20 20
 
-   * - full-size test, release RTL
+   * - full-size test, current RTL
      - result
      - CPU seconds
      - run time
@@ -1643,13 +1643,13 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The release was checked by two runs of ``.ci/run``, each with an empty HOME on a clean clone of main. The first ran on the release RTL before the last three top-level tests and the move of the remaining test inputs into ``dv/tests/cases`` (commit 923dca8), on two cores (``taskset -c 0,1``) while the other six cores carried a full-size synthesis, the full-size tests and layouts. It passed in 3,774 s: its test step ran 390 tests in 2,550 s (42 min 30 s) with 389 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers (603 s with two jobs), and ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in all 318 bins of the 41 cover points. The second ran on the final commit of the release with all eight cores of the same loaded machine and passed in 2,148 s: 393 tests with 392 passes and the same expected failure in 1,272 s, all nine proof tasks, the same mutant result in 407 s, and 96.3% of the lines (3,752 of 3,895), 96.9% of the branches (1,542 of 1,591) and all 318 bins, merged from 86 top-level databases. No idle two-core machine was available, so the two-core figure is an upper bound for such a machine.
+The current RTL was checked by two runs of ``.ci/run``, each with an empty HOME on a clean clone of main. The first ran on the current RTL before the last three top-level tests and the move of the remaining test inputs into ``dv/tests/cases`` (commit 923dca8), on two cores (``taskset -c 0,1``) while the other six cores carried a full-size synthesis, the full-size tests and layouts. It passed in 3,774 s: its test step ran 390 tests in 2,550 s (42 min 30 s) with 389 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers (603 s with two jobs), and ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in all 318 bins of the 41 cover points. The second ran on the last commit of the code and tests with all eight cores of the same loaded machine and passed in 2,148 s: 393 tests with 392 passes and the same expected failure in 1,272 s, all nine proof tasks, the same mutant result in 407 s, and 96.3% of the lines (3,752 of 3,895), 96.9% of the branches (1,542 of 1,591) and all 318 bins, merged from 86 top-level databases. No idle two-core machine was available, so the two-core figure is an upper bound for such a machine.
 
-On the release RTL ``make test-full`` passed all 11 full-size tests (see Sizes), ``make model`` passed both models in 213 s on two cores (*Protocol models*), and ``make gls`` passed on all 22 layout blocks in 53 min on two cores with a peak of 0.6 GB.
+On the current RTL ``make test-full`` passed all 11 full-size tests (see Sizes), ``make model`` passed both models in 213 s on two cores (*Protocol models*), and ``make gls`` passed on all 22 layout blocks in 53 min on two cores with a peak of 0.6 GB.
 
-The runs before the release are kept below for their history. The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. ``make coverage`` on the same run reported 96.3% of the lines (3,726 of 3,870) and 96.8% of the branches (1,534 of 1,584) of rtl/, against the target of 90%, and a hit in every one of the 318 bins of the 41 cover points, merged from the databases of the 83 top-level tests, so the target passed (see Code coverage and Cover points). Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). ``make mutants-ci`` killed 27 of the 30 mutant rows with their tests, proved row 23 equivalent with its SymbiYosys miter and left rows 8 and 9, both in ``kn_ingress``, to their written waivers. The whole ``make ci`` took 4,197 s. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed. A later run of ``.ci/run`` with an empty HOME, on a clean clone of main after the age limit of the replay pick, ``test_replay_pick`` and the stronger top-level checks, used all eight cores: its test step ran 390 tests in 31 min 46 s with 389 passes and the same expected failure, ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in every one of the 318 bins of the 41 cover points, ``make formal`` passed all nine tasks (the six above and the ``replay`` backstop, pick and cover tasks), ``make mutants-ci`` gave the same result as above, and the whole run took 2,986 s.
+The runs before these are kept below for their history. The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. ``make coverage`` on the same run reported 96.3% of the lines (3,726 of 3,870) and 96.8% of the branches (1,534 of 1,584) of rtl/, against the target of 90%, and a hit in every one of the 318 bins of the 41 cover points, merged from the databases of the 83 top-level tests, so the target passed (see Code coverage and Cover points). Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). ``make mutants-ci`` killed 27 of the 30 mutant rows with their tests, proved row 23 equivalent with its SymbiYosys miter and left rows 8 and 9, both in ``kn_ingress``, to their written waivers. The whole ``make ci`` took 4,197 s. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed. A later run of ``.ci/run`` with an empty HOME, on a clean clone of main after the age limit of the replay pick, ``test_replay_pick`` and the stronger top-level checks, used all eight cores: its test step ran 390 tests in 31 min 46 s with 389 passes and the same expected failure, ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in every one of the 318 bins of the 41 cover points, ``make formal`` passed all nine tasks (the six above and the ``replay`` backstop, pick and cover tasks), ``make mutants-ci`` gave the same result as above, and the whole run took 2,986 s.
 
-``make gls-top`` passed the smoke test on the layout-size ``kn_top`` netlist of the release RTL as one command from a clean clone (*Synthesis and layout*, section "Gate-level check"). Its simulation took 191 s.
+``make gls-top`` passed the smoke test on the layout-size ``kn_top`` netlist of the current RTL as one command from a clean clone (*Synthesis and layout*, section "Gate-level check"). Its simulation took 191 s.
 
 The status polls were checked against their budgets in two ways. With the budgets of ``dv/top/budget.py``, ``test_all_features_layout`` passed on seeds 11, 12 and 13, and the longest command or power change took 42% of its budget. In a copy of the testbench whose maintenance and power budgets were set to 100 cycles, ``test_maint_walk_internal_share`` failed with ``maintenance wait: STATUS.MAINT_BUSY still 1 at cycle 864 for maintenance clean of all lines started at cycle 762, past its budget of 100 cycles``, and ``test_power_down_under_traffic`` with ``way power wait: STATUS.POWER_BUSY still 1 at cycle 435 for way power change 0xffff to 0x00ff started at cycle 329, past its budget of 100 cycles``, in both cases at the first STATUS read after the budget ran out and well before the watchdog's 4,000 cycles. That copy was not kept.
 

@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests pass on the release RTL (`make test-full`) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests pass on the current RTL (`make test-full`) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage, read-modify-write row locks, 8-entry response FIFOs | built and tested |
@@ -31,7 +31,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the `.ci/run` of the release on eight cores, and the full-size figures (10 request ports, 16 slices of 2,048 sets) from `make test-full` on the release RTL (*Knighton-LLC verification plan*, sections "Status" and "Sizes"). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
+The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the last `.ci/run` on eight cores, and the full-size figures (10 request ports, 16 slices of 2,048 sets) from `make test-full` on the current RTL (*Knighton-LLC verification plan*, sections "Status" and "Sizes"). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -86,21 +86,21 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 22 block
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
 
 Timing and synthesis
-- At the full size on the release RTL (`make synth`: Yosys 70 min, timing 1 h 49 min, at most 5.4 GB) the design is 10,941,131 cells with 11,424 macros and 19.67 mm2, and every path within the slew limit meets 2.35 ns, the worst by 38.6 ps (the way power-down path below, depth 51; *Synthesis and layout*, "Timing of kn_top"). Over all paths the worst is -10,469.7 ps, from `share_slots_q` of kn_csr, whose net reaches all sixteen slices unbuffered. Each unit alone meets the clock, kn_mshr by the least (40.0 ps). With the nets between units buffered (`make synth-buffered`, run by `make synth`; 26 min, 7.8 GB) the worst path of the design is -83.0 ps inside the reorder buffer of a kn_dist port (`burst_q` to `head_q`, depth 63), the way power-down path between kn_maint and kn_tagpipe misses by 80.7 ps (depth 66), every other path between slice-0 units has 297.7 ps or more and every path between kn_dist parts 339.6 ps or more.
-- At the layout size on the release RTL (`make gls-top`, whose synthesis step is `make synth UNIT=kn_top SIZE=layout`) every path within the slew limit meets 2.35 ns, the worst by 106.0 ps (the reorder buffer of a kn_dist port; 107.4 ps in slice 0 on the way power-down path). Over all paths the worst is -448.3 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered. With those nets buffered (`make synth-buffered SIZE=layout`, `repair_design` before placement, no wire RC and no timing repair; 10 min, 3.5 GB) every other path between slice-0 units has 270.9 ps or more and between kn_dist parts 399.1 ps, but one path misses by 143.0 ps: `maint_data_pwr_down_o[2]` of kn_maint to `prep_t3_q[0]` of kn_tagpipe, depth 67 after buffering against 46 before. Whether placement and timing repair close it is not known.
-- The power-down path above makes one round trip between units in T2. The uncorrectable flags of kn_tp_array go to the repair lookup of kn_mshr, and the repair record comes back through the T2 rebuild into the walk-scope compare of kn_tp_prep (`prep_t3_q[0]`). It starts late, because the way-off vector is formed in the cycle from the power-down register of kn_maint and reaches 138 inputs, so the flag of a way settles 513 ps into the cycle, and buffering then adds 288.6 ps to the path, 162.5 ps of them inside kn_mshr (*Knighton-LLC design review*, section "Timing of the way power-down path"). The T5 forward flag of kn_tp_array reaches the same endpoint with -76.1 ps after buffering, so a fix of the power-down register alone would not close it. For the next version we propose a registered way-off vector in kn_tp_array, with the tag RAMs deselected one cycle after kn_maint so that RAM gating and way-off agree in every cycle, and T2 error flags settled in T1 except for the T4 forward. With that change the worst path into the endpoint has 233.7 ps after buffering, against -91.5 ps for the release RTL timed the same way (the kn_top layout netlist with the kn_tagpipe modules of `make synth UNIT=kn_tagpipe SIZE=layout`, buffered as by `make synth-buffered SIZE=layout`), and the tag-pipeline, maintenance and top-level power-down tests pass, but the release RTL is unchanged.
+- At the full size on the current RTL (`make synth`: Yosys 70 min, timing 1 h 49 min, at most 5.4 GB) the design is 10,941,131 cells with 11,424 macros and 19.67 mm2, and every path within the slew limit meets 2.35 ns, the worst by 38.6 ps (the way power-down path below, depth 51; *Synthesis and layout*, "Timing of kn_top"). Over all paths the worst is -10,469.7 ps, from `share_slots_q` of kn_csr, whose net reaches all sixteen slices unbuffered. Each unit alone meets the clock, kn_mshr by the least (40.0 ps). With the nets between units buffered (`make synth-buffered`, run by `make synth`; 26 min, 7.8 GB) the worst path of the design is -83.0 ps inside the reorder buffer of a kn_dist port (`burst_q` to `head_q`, depth 63), the way power-down path between kn_maint and kn_tagpipe misses by 80.7 ps (depth 66), every other path between slice-0 units has 297.7 ps or more and every path between kn_dist parts 339.6 ps or more.
+- At the layout size on the current RTL (`make gls-top`, whose synthesis step is `make synth UNIT=kn_top SIZE=layout`) every path within the slew limit meets 2.35 ns, the worst by 106.0 ps (the reorder buffer of a kn_dist port; 107.4 ps in slice 0 on the way power-down path). Over all paths the worst is -448.3 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered. With those nets buffered (`make synth-buffered SIZE=layout`, `repair_design` before placement, no wire RC and no timing repair; 10 min, 3.5 GB) every other path between slice-0 units has 270.9 ps or more and between kn_dist parts 399.1 ps, but one path misses by 143.0 ps: `maint_data_pwr_down_o[2]` of kn_maint to `prep_t3_q[0]` of kn_tagpipe, depth 67 after buffering against 46 before. Whether placement and timing repair close it is not known.
+- The power-down path above makes one round trip between units in T2. The uncorrectable flags of kn_tp_array go to the repair lookup of kn_mshr, and the repair record comes back through the T2 rebuild into the walk-scope compare of kn_tp_prep (`prep_t3_q[0]`). It starts late, because the way-off vector is formed in the cycle from the power-down register of kn_maint and reaches 138 inputs, so the flag of a way settles 513 ps into the cycle, and buffering then adds 288.6 ps to the path, 162.5 ps of them inside kn_mshr (*Knighton-LLC design review*, section "Timing of the way power-down path"). The T5 forward flag of kn_tp_array reaches the same endpoint with -76.1 ps after buffering, so a fix of the power-down register alone would not close it. For a later version we propose a registered way-off vector in kn_tp_array, with the tag RAMs deselected one cycle after kn_maint so that RAM gating and way-off agree in every cycle, and T2 error flags settled in T1 except for the T4 forward. With that change the worst path into the endpoint has 233.7 ps after buffering, against -91.5 ps for the current RTL timed the same way (the kn_top layout netlist with the kn_tagpipe modules of `make synth UNIT=kn_tagpipe SIZE=layout`, buffered as by `make synth-buffered SIZE=layout`), and the tag-pipeline, maintenance and top-level power-down tests pass, but the current RTL is unchanged.
 - The same buffering of the layout-size kn_top leaves 256 more endpoints failing, all inside kn_rob of the two kn_dist ports, from `burst_q` to `head_q` at -101.3 ps with depth 60 (`report_checks` after the buffering of `make synth-buffered SIZE=layout`). The inter-unit lines of that report do not show them, because they stay within one part, and its summary line shows only the power-down path, which is worse. They have not been analysed.
 - kn_mshr misses 2.35 ns by 34.4 ps and is 40,129 cells, 129 over the 40,000-cell layout limit (`make synth UNIT=kn_mshr SIZE=layout`), since it holds an MSHR from retiring while a tag repair pass has left its pending way for later. The worst path runs from `tagpipe_mshr_repair_ways_t2_i` through the per-entry way match to the repair record. Two attempts were made (the one-record repair lookup, then the hold); a version that registers the named ways met the clock with 146.6 ps at 41,794 cells but hung three tag-error tests, because a second lookup could set the hold in the cycle of its release.
 - Laid out alone with the 30% port budgets, kn_atomic misses by 246.1 ps on a path that crosses the block from `retire_idx_i` to `match_t2_o` (`make synth UNIT=kn_atomic SIZE=layout`). Inside kn_tagpipe the same logic meets the clock.
 
 Layout
 - Of the 22 layout blocks (table above), kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_mem_stat and both lanes of kn_dist_rsp (kn_dist_rsp and kn_dist_rsp_ack) are signed off on the current RTL (kn_tp_commit with hold met at exactly 0.0 ps), and kn_ingress on an older netlist (its last run needed 16 GB, which the shared machine could not give it again). The kn_data_bank layout failed twice: the first run at clock tree synthesis on hold at the macros' write data pins (the macro placer spread the 48 macros, so their clock latencies spanned about 600 ps), and the second, with the macros placed by syn/kn_data_bank_macros.tcl as one compact array around three channels, reached the setup repair after clock tree synthesis with all 576 `rdata_o` outputs failing (-330 ps before repair, -170.6 ps when it was stopped after 43 minutes to free the machine); whether the macro clock latency or the read path causes it is not measured yet (`make pnr UNIT=kn_data_bank` now writes kn_clock.rpt for that). The first kn_data_issue layout missed setup by 57.2 ps at WC on its `issue_rec_o` outputs under the 30% port budget. The logic behind that port in kn_data takes at most 334 ps with setup (`make synth UNIT=kn_data SIZE=layout`), so the SDC now gives `issue_rec_o` that budget, and the second run meets it by 103.9 ps but misses by 1.3 ps at WC on three `bank_read_o` outputs (`make pnr UNIT=kn_data_issue`). Its worst paths start at the row lock inputs (`lock_set_i`, `lock_way_i`), which the block build times with the 705 ps input budget while kn_data drives them from its stage registers (115 ps in the same synthesis), so after two runs the block is not signed off, with -1.3 ps as its best figure. The other 11 blocks have not been laid out: nine have not been run (kn_data_read, kn_data_port, kn_tp_array, kn_repl, kn_fill_merge, kn_data_rsp, kn_dist_port, kn_dist_port_io and kn_atomic), because a layout takes 20 minutes to over 4 hours here and only one runs at a time, and kn_mem_wr (49,591 cells) and kn_mshr (40,129) are over the 40,000-cell limit and refused. The own logic of kn_tagpipe (kn_tp_correct, kn_tp_decide, kn_tp_prep, kn_stash), kn_data, kn_mem, kn_slice and kn_top lies in no block, because `make pnr` cannot lay a parent out with its blocks as hard macros.
-- `make gls` passes on all 22 blocks on the release RTL (53 min on two cores of the loaded machine, 0.6 GB). `make gls-top` passes the top-level smoke test on the layout-size kn_top netlist of the release RTL, run as one command from a clean clone in 3 h 52 min (synthesis and its timing steps included; Verilator and C++ of the netlist model 48 min, simulation 191 s) with at most 5.1 GB in one process.
+- `make gls` passes on all 22 blocks on the current RTL (53 min on two cores of the loaded machine, 0.6 GB). `make gls-top` passes the top-level smoke test on the layout-size kn_top netlist of the current RTL, run as one command from a clean clone in 3 h 52 min (synthesis and its timing steps included; Verilator and C++ of the netlist model 48 min, simulation 191 s) with at most 5.1 GB in one process.
 
 Verification
-- The full-size tests (`make test-full`) take hours and stay out of CI. On the release RTL all 11 passed with `FULL_JOBS=4` in 2 h 48 min on the shared machine after a model build of 35 min (16,574 CPU seconds of simulation, the all-feature test 2,376 of them; *Knighton-LLC verification plan*, "Sizes").
+- The full-size tests (`make test-full`) take hours and stay out of CI. On the current RTL all 11 passed with `FULL_JOBS=4` in 2 h 48 min on the shared machine after a model build of 35 min (16,574 CPU seconds of simulation, the all-feature test 2,376 of them; *Knighton-LLC verification plan*, "Sizes").
 - Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 35,000 cycles.
-- `make model` passes on the release in 213 s on two cores (kn_line_msgs 64 s, kn_tagpipe 118 s, against the 300 s limit of each model), but on this machine under a heavier load the kn_tagpipe model once took 508 s and failed that limit, so it needs a core of its own.
+- `make model` passes on the current models in 213 s on two cores (kn_line_msgs 64 s, kn_tagpipe 118 s, against the 300 s limit of each model), but on this machine under a heavier load the kn_tagpipe model once took 508 s and failed that limit, so it needs a core of its own.
 - The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is reasoned, not proved: the MSHR proof never names a way, and a hold left for a later repair pass is released only by that pass, which goes through the replay queue. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. A repair write could in a very rare case release an entry that was reallocated after its record was returned.
 - The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
@@ -112,7 +112,7 @@ Verification
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
 - Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries; at the slice's own size the miter passed once, in 26 minutes, too long for CI, on kn_mem_wr before its W FIFO was removed. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs.
-- `.ci/run` has not been timed on an idle two-core machine. Under `taskset -c 0,1`, with an empty HOME, on a clean clone of the release RTL before the last three top-level tests and the move of the remaining test inputs (923dca8), and while the other six cores carried the full-size synthesis, the full-size tests and layouts, it passed in 3,774 s (63 min; test step 42 min 30 s for 390 tests), inside the 100-minute limit but not the half hour that CI aims at. On the final commit of the release it passed in 2,148 s (36 min; 393 tests in 21 min 12 s) on all eight cores of the same loaded machine, with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.3% of lines and 96.9% of branches covered and every cover bin hit.
+- `.ci/run` has not been timed on an idle two-core machine. Under `taskset -c 0,1`, with an empty HOME, on a clean clone of the current RTL before the last three top-level tests and the move of the remaining test inputs (923dca8), and while the other six cores carried the full-size synthesis, the full-size tests and layouts, it passed in 3,774 s (63 min; test step 42 min 30 s for 390 tests), inside the 100-minute limit but not the half hour that CI aims at. On the last commit of the code and tests it passed in 2,148 s (36 min; 393 tests in 21 min 12 s) on all eight cores of the same loaded machine, with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.3% of lines and 96.9% of branches covered and every cover bin hit.
 
 Behaviour that *Knighton-LLC interface* allows, and costs
 - A filled MSHR whose retirement waits behind another retirement of the same cycle is counted by neither the replay queue nor the free count until it retires, so its waiter can wake a cycle late.
