@@ -1214,11 +1214,11 @@ macros, so both are flops, twice the bits of the old table.
      - read stage, ``kn_data_row_dec``
      - 10,797 (0)
      - 22.5
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_data_read SIZE=layout``
+     - not signed off: -135.2 at WC after clock tree synthesis, on 68 ``ack_o`` outputs
+     - not reached
+     - not reached
+     - stopped in detailed routing after 43 min, 8.1 GB
+     - ``make synth UNIT=kn_data_read SIZE=layout``, ``make pnr UNIT=kn_data_read``
    * - ``kn_data_rsp``
      - ``kn_data``
      - both ``kn_rsp_fifo``
@@ -1305,7 +1305,12 @@ minutes of flow steps with a peak of 5.4 GB. An earlier ``kn_csr`` layout, with
 the ports timed from the ideal clock edge, needed 1,162 hold buffers at clock
 tree synthesis where the reference-pin runs need a handful. ``kn_replay_q``
 was laid out on the current RTL (with the age limit of its pick) and is signed
-off: its detailed routing took 21 of its 35 minutes.
+off: its detailed routing took 21 of its 35 minutes. The first ``kn_data_read``
+layout, on the 115 um die of the pin rule, left 68 ``ack_o`` outputs at -135.2 ps
+after the setup repair of clock tree synthesis (-196.1 ps before placement
+repair). The paths run from the row inputs (``row_i``) through the granule
+decode into the acknowledgement, a feedthrough that the common budgets give
+940 ps and synthesis met by 22.5 ps. The run was stopped in detailed routing.
 
 Worst paths
 ~~~~~~~~~~~

@@ -73,7 +73,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 22 block
 | `kn_data_bank` | part of `kn_data`: one bank with its queue and command register | 26,526 (48) | 604.1 | not signed off: `rdata_o` at -170.6 ps (WC) in the setup repair after clock tree synthesis | not reached | not reached | stopped after 43 min, 1.5 GB |
 | `kn_data_issue` | part of `kn_data`: bank issue | 2,231 (0) | 22.3 | -1.3 / 502.6, not signed off (second run, 3 `bank_read_o` outputs) | 33.0 / 29.5 | 0, 0 | 23 min, 3.4 GB |
 | `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 471.8 | not run | | | |
-| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 10,797 (0) | 22.5 | not run | | | |
+| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 10,797 (0) | 22.5 | not signed off: -135.2 ps at WC on 68 `ack_o` outputs after clock tree synthesis | not reached | not reached | stopped in detailed routing after 43 min, 8.1 GB |
 | `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 | not run | | | |
 | `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 | not run | | | |
 | `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,126 (11) | 336.7 | not run | | | |
@@ -94,7 +94,7 @@ Timing and synthesis
 - Laid out alone with the 30% port budgets, kn_atomic misses by 246.1 ps on a path that crosses the block from `retire_idx_i` to `match_t2_o` (`make synth UNIT=kn_atomic SIZE=layout`). Inside kn_tagpipe the same logic meets the clock.
 
 Layout
-- Of the 22 layout blocks (table above), kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_mem_stat and both lanes of kn_dist_rsp (kn_dist_rsp and kn_dist_rsp_ack) are signed off on the current RTL (kn_tp_commit with hold met at exactly 0.0 ps), and kn_ingress on an older netlist (its last run needed 16 GB, which the shared machine could not give it again). The kn_data_bank layout failed twice: the first run at clock tree synthesis on hold at the macros' write data pins (the macro placer spread the 48 macros, so their clock latencies spanned about 600 ps), and the second, with the macros placed by syn/kn_data_bank_macros.tcl as one compact array around three channels, reached the setup repair after clock tree synthesis with all 576 `rdata_o` outputs failing (-330 ps before repair, -170.6 ps when it was stopped after 43 minutes to free the machine); whether the macro clock latency or the read path causes it is not measured yet (`make pnr UNIT=kn_data_bank` now writes kn_clock.rpt for that). The first kn_data_issue layout missed setup by 57.2 ps at WC on its `issue_rec_o` outputs under the 30% port budget. The logic behind that port in kn_data takes at most 334 ps with setup (`make synth UNIT=kn_data SIZE=layout`), so the SDC now gives `issue_rec_o` that budget, and the second run meets it by 103.9 ps but misses by 1.3 ps at WC on three `bank_read_o` outputs (`make pnr UNIT=kn_data_issue`). Its worst paths start at the row lock inputs (`lock_set_i`, `lock_way_i`), which the block build times with the 705 ps input budget while kn_data drives them from its stage registers (115 ps in the same synthesis), so after two runs the block is not signed off, with -1.3 ps as its best figure. The other 11 blocks have not been laid out: nine have not been run (kn_data_read, kn_data_port, kn_tp_array, kn_repl, kn_fill_merge, kn_data_rsp, kn_dist_port, kn_dist_port_io and kn_atomic), because a layout takes 20 minutes to over 4 hours here and only one runs at a time, and kn_mem_wr (49,591 cells) and kn_mshr (40,129) are over the 40,000-cell limit and refused. The own logic of kn_tagpipe (kn_tp_correct, kn_tp_decide, kn_tp_prep, kn_stash), kn_data, kn_mem, kn_slice and kn_top lies in no block, because `make pnr` cannot lay a parent out with its blocks as hard macros.
+- Of the 22 layout blocks (table above), kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_mem_stat and both lanes of kn_dist_rsp (kn_dist_rsp and kn_dist_rsp_ack) are signed off on the current RTL (kn_tp_commit with hold met at exactly 0.0 ps), and kn_ingress on an older netlist (its last run needed 16 GB, which the shared machine could not give it again). The kn_data_bank layout failed twice: the first run at clock tree synthesis on hold at the macros' write data pins (the macro placer spread the 48 macros, so their clock latencies spanned about 600 ps), and the second, with the macros placed by syn/kn_data_bank_macros.tcl as one compact array around three channels, reached the setup repair after clock tree synthesis with all 576 `rdata_o` outputs failing (-330 ps before repair, -170.6 ps when it was stopped after 43 minutes to free the machine); whether the macro clock latency or the read path causes it is not measured yet (`make pnr UNIT=kn_data_bank` now writes kn_clock.rpt for that). The first kn_data_issue layout missed setup by 57.2 ps at WC on its `issue_rec_o` outputs under the 30% port budget. The logic behind that port in kn_data takes at most 334 ps with setup (`make synth UNIT=kn_data SIZE=layout`), so the SDC now gives `issue_rec_o` that budget, and the second run meets it by 103.9 ps but misses by 1.3 ps at WC on three `bank_read_o` outputs (`make pnr UNIT=kn_data_issue`). Its worst paths start at the row lock inputs (`lock_set_i`, `lock_way_i`), which the block build times with the 705 ps input budget while kn_data drives them from its stage registers (115 ps in the same synthesis), so after two runs the block is not signed off, with -1.3 ps as its best figure. The first kn_data_read layout left 68 `ack_o` outputs at -135.2 ps after clock tree synthesis, on the feedthrough from its row inputs through the granule decode, which the common port budgets leave 940 ps and synthesis met by 22.5 ps; it was stopped in detailed routing (`make pnr UNIT=kn_data_read`). The other 10 blocks have not been laid out: eight have not been run (kn_data_port, kn_tp_array, kn_repl, kn_fill_merge, kn_data_rsp, kn_dist_port, kn_dist_port_io and kn_atomic), because a layout takes 20 minutes to over 4 hours here and only one runs at a time, and kn_mem_wr (49,591 cells) and kn_mshr (40,129) are over the 40,000-cell limit and refused. The own logic of kn_tagpipe (kn_tp_correct, kn_tp_decide, kn_tp_prep, kn_stash), kn_data, kn_mem, kn_slice and kn_top lies in no block, because `make pnr` cannot lay a parent out with its blocks as hard macros.
 - `make gls` passes on all 22 blocks on the current RTL (53 min on two cores of the loaded machine, 0.6 GB). `make gls-top` passes the top-level smoke test on the layout-size kn_top netlist of the current RTL, run as one command from a clean clone in 3 h 52 min (synthesis and its timing steps included; Verilator and C++ of the netlist model 48 min, simulation 191 s) with at most 5.1 GB in one process.
 
 Verification
