@@ -2,6 +2,7 @@
 
 from .axi import AtomicOp, Burst, Hint, Resp, User, expand, port_error, split_lines, user
 from .config import FULL, LAYOUT, SMALL, KnConfig
+from .ledger import LedgerLimit, Outcome, PartitionLedger
 from .llc import LlcModel, initial_line
 from .memport import MemoryPortChecker
 from .quota import QuotaChecker
@@ -14,9 +15,12 @@ __all__ = [
     "Hint",
     "KnConfig",
     "LAYOUT",
+    "LedgerLimit",
     "LlcModel",
     "MemoryPortChecker",
     "ModelError",
+    "Outcome",
+    "PartitionLedger",
     "QuotaChecker",
     "Resp",
     "SMALL",

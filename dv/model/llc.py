@@ -6,6 +6,8 @@ count and RLAST, RRESP and BRESP, BUSER, and read data against the values the
 specification allows.  Allocation and replacement only change timing, so the
 model keeps no tags.  The one thing it tracks about the cache is whether a
 line could be in it, since that decides whether a memory read error is seen.
+Directed tests that need exact partition counters attach a PartitionLedger,
+which is given every line request as it is reported.
 """
 
 import hashlib
@@ -29,6 +31,7 @@ from .axi import (
 )
 from .config import GRANULE_BYTES, LINE_BYTES, LINE_SHIFT, KnConfig
 from .exclusive import ExclusiveMonitors
+from .ledger import LedgerLimit, PartitionLedger
 from .store import FULL_MASK, ModelError, OrderStore, Record
 
 
@@ -132,6 +135,7 @@ class LlcModel:
         self.installs = {}
         self.installed_lines = {}
         self.lookups = {}
+        self.ledger = None
         self.events = 0
         self.completed_reads = 0
         self.completed_writes = 0
@@ -199,6 +203,19 @@ class LlcModel:
         if may and not (fetch and line in self.read_errors):
             self.installs.setdefault(line, []).append(txn.issue)
 
+    def _ledger_check(self, txn, line):
+        """The ledger knows the outcome only of requests that are always performed."""
+        reason = None
+        if txn.req.lock:
+            reason = "an exclusive access"
+        elif line in self.read_errors or line in self.write_errors:
+            reason = "a line with memory errors"
+        elif self.poison.get(line) or self._tag_error(line):
+            reason = "a line with an uncorrectable error"
+        if reason is not None:
+            raise LedgerLimit(f"port {txn.port} line {line << LINE_SHIFT:#x}: the partition ledger "
+                              f"cannot follow {reason}")
+
     def could_be_cached(self, line, time):
         return any(t <= time for t in self.installs.get(line, []))
 
@@ -229,6 +246,9 @@ class LlcModel:
             if not error:
                 self._count_lookup(piece.line, txn.user.partition)
                 self._installs(txn, piece.line, False)
+                if self.ledger is not None:
+                    self._ledger_check(txn, piece.line)
+                    self.ledger.read(port, piece.line, user)
             if txn.exclusive:
                 txn.monitor = self.monitors.read(port, axid, next(iter(lines)), time)
         self.ports[port].reads.setdefault(axid, deque()).append(txn)
@@ -387,6 +407,9 @@ class LlcModel:
                         image[index] = beat_image[index]
             self._count_lookup(line, txn.user.partition)
             self._installs(txn, line, mask == FULL_MASK)
+            if self.ledger is not None:
+                self._ledger_check(txn, line)
+                self.ledger.write(txn.port, line, txn.req.user, mask == FULL_MASK)
             if txn.op:
                 nbytes, _, _ = alu.operands(txn.op, txn.req.addr, txn.req.size, txn.wbeats[0][0])
                 mask = ((1 << nbytes) - 1) << (txn.req.addr % LINE_BYTES)
@@ -451,8 +474,10 @@ class LlcModel:
         """A write miss served without allocation goes to memory, an atomic one still fetches.
 
         Any write can be served so, because its set may have no candidate or its partition
-        may be at its quota (*Knighton-LLC interface*, "Victims"), and a stash may be over
-        its stash quota. The model keeps no tags, so it allows this for every write.
+        may be at its quota (*Knighton-LLC interface*, "Victims"), and a stash miss may find
+        its own partition at its stash quota ("Stashing"). A stash hit is always written in
+        place, whichever partition's quota is full. The model keeps no tags, so it allows a
+        write-around for every write miss.
         """
         return not txn.op
 
@@ -650,6 +675,8 @@ class LlcModel:
         self.installs.clear()
         self.installed_lines.clear()
         self.lookups.clear()
+        if self.ledger is not None:
+            self.ledger = PartitionLedger(self.cfg)
 
     def invalidated(self, memory_line, lines):
         """After a completed invalidation: the lines hold what memory holds."""
@@ -657,6 +684,8 @@ class LlcModel:
             self.store.reset_line(line, memory_line(line << LINE_SHIFT))
             self.installs.pop(line, None)
             self.poison.pop(line, None)
+        if self.ledger is not None:
+            self.ledger.invalidate(lines)
 
     def lost_granules(self, addr, memory_line):
         """A poisoned line left the cache: its poisoned granules hold what memory holds."""

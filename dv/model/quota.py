@@ -9,7 +9,10 @@ class QuotaChecker:
 
     Occupancy may stay above a lowered quota, but it never grows while above
     it, so each (slice, partition) keeps a ceiling: the quota, or the lowest
-    occupancy seen since the quota dropped below it.
+    occupancy seen since the quota dropped below it. Stash occupancy keeps a
+    ceiling of its own against the stash quota, because a stash sets a stash
+    bit only while the stash occupancy of the line's partition is below that
+    partition's stash quota, whichever partition sent the stash.
     """
 
     def __init__(self, cfg, model=None):
@@ -18,25 +21,47 @@ class QuotaChecker:
         default = cfg.lines_per_slice
         self.quota = {part: default for part in range(PARTITIONS)}
         self.ceiling = {}
+        self.stash_quota = {part: default for part in range(PARTITIONS)}
+        self.stash_ceiling = {}
         self.way_mask = {part: (1 << WAYS) - 1 for part in range(PARTITIONS)}
 
     def set_quota(self, partition, quota):
-        old = self.quota[partition]
-        self.quota[partition] = quota
+        self._lower(self.quota, self.ceiling, partition, quota)
+
+    def set_stash_quota(self, partition, quota):
+        """A lowered stash quota clears no stash bit, so the old count stays allowed."""
+        self._lower(self.stash_quota, self.stash_ceiling, partition, quota)
+
+    def _lower(self, quotas, ceilings, partition, quota):
+        old = quotas[partition]
+        quotas[partition] = quota
         for slice_index in range(self.cfg.num_slices):
             key = (slice_index, partition)
-            self.ceiling[key] = max(quota, self.ceiling.get(key, old))
+            ceilings[key] = max(quota, ceilings.get(key, old))
 
-    def occupancy(self, slice_index, partition, value, what="occupancy"):
+    @staticmethod
+    def _below_ceiling(quotas, ceilings, slice_index, partition, value, what):
         key = (slice_index, partition)
-        quota = self.quota[partition]
-        ceiling = self.ceiling.get(key, quota)
+        quota = quotas[partition]
+        ceiling = ceilings.get(key, quota)
         if value > ceiling:
             raise ModelError(
                 f"{what} of partition {partition} in slice {slice_index} is {value}, "
                 f"above {ceiling} (quota {quota})")
-        self.ceiling[key] = max(quota, min(ceiling, value))
+        ceilings[key] = max(quota, min(ceiling, value))
+
+    def stash_occupancy(self, slice_index, partition, value, occupancy=None):
+        """Stash occupancy never rises while at or above the stash quota, and stays within occupancy."""
+        self._below_ceiling(self.stash_quota, self.stash_ceiling, slice_index, partition, value,
+                            "stash occupancy")
+        if occupancy is not None and value > occupancy:
+            raise ModelError(f"stash occupancy of partition {partition} in slice {slice_index} is "
+                             f"{value}, above its occupancy {occupancy}")
+
+    def occupancy(self, slice_index, partition, value, what="occupancy"):
+        self._below_ceiling(self.quota, self.ceiling, slice_index, partition, value, what)
         if self.model is not None:
+            key = (slice_index, partition)
             bound = len(self.model.installed_lines.get(key, ()))
             if value > bound:
                 raise ModelError(

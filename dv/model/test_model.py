@@ -11,9 +11,12 @@ from model import (
     Burst,
     Hint,
     KnConfig,
+    LedgerLimit,
     LlcModel,
     MemoryPortChecker,
     ModelError,
+    Outcome,
+    PartitionLedger,
     QuotaChecker,
     Resp,
     expand,
@@ -923,6 +926,164 @@ def test_memory_port_rules():
     port.aw(1, addr)
     port.b(1)
     assert port.quiet()
+
+
+
+# Stash quotas
+
+CORE, IO = 0, 3
+PART_A, PART_B = 5, 9
+
+
+def stash_ledger():
+    """A ledger on SMALL (port 3 is the I/O port) with four lines of partition B in slice 1."""
+    ledger = PartitionLedger(SMALL)
+    lines = [addr >> 6 for addr in SMALL.lines_in_set(1, 7, 6)]
+    for line in lines[:4]:
+        assert ledger.write(CORE, line, user(partition=PART_B), full=True) is Outcome.ALLOCATED
+    return ledger, lines
+
+
+def stash(ledger, line, partition=PART_A, full=True):
+    return ledger.write(IO, line, user(partition=partition, stash=True), full)
+
+
+def test_stash_hit_below_line_partition_quota_charges_the_line_partition():
+    ledger, lines = stash_ledger()
+    ledger.set_partition(PART_A, stash=0)
+    ledger.set_partition(PART_B, stash=2)
+    assert stash(ledger, lines[0]) is Outcome.HIT
+    assert ledger.stashed(lines[0]) and ledger.owner(lines[0]) == PART_B
+    assert ledger.counters(1, PART_B) == {"occupancy": 4, "stash_occupancy": 1, "hits": 0, "misses": 4}
+    # The stashing partition is at its own stash quota of 0, which a hit does not check
+    assert ledger.counters(1, PART_A) == {"occupancy": 0, "stash_occupancy": 0, "hits": 1, "misses": 0}
+
+
+def test_stash_hit_at_line_partition_quota_is_written_without_the_bit():
+    ledger, lines = stash_ledger()
+    ledger.set_partition(PART_B, stash=1)
+    stash(ledger, lines[0])
+    # B is at its stash quota, A has all the room it wants: the bit stays clear
+    assert stash(ledger, lines[1]) is Outcome.HIT
+    assert not ledger.stashed(lines[1])
+    assert ledger.counters(1, PART_B)["stash_occupancy"] == 1
+    assert ledger.counters(1, PART_A)["stash_occupancy"] == 0
+    assert ledger.counters(1, PART_A)["hits"] == 2
+
+
+def test_stash_hit_on_a_stashed_line_changes_no_counter():
+    ledger, lines = stash_ledger()
+    ledger.set_partition(PART_B, stash=1)
+    stash(ledger, lines[0])
+    ledger.set_partition(PART_A, stash=0)
+    ledger.set_partition(PART_B, stash=0)
+    before = ledger.counters(1, PART_B)
+    assert stash(ledger, lines[0]) is Outcome.HIT
+    assert ledger.stashed(lines[0])
+    assert ledger.counters(1, PART_B) == before
+
+
+def test_stash_miss_over_its_own_quota_is_written_around():
+    ledger, lines = stash_ledger()
+    ledger.set_partition(PART_A, stash=1)
+    assert stash(ledger, lines[4], full=False) is Outcome.ALLOCATED
+    assert ledger.owner(lines[4]) == PART_A and ledger.stashed(lines[4])
+    # B has room, but a miss joins the stash's own partition, which is full
+    assert stash(ledger, lines[5]) is Outcome.WRITTEN_AROUND
+    assert ledger.owner(lines[5]) is None
+    assert ledger.counters(1, PART_A) == {"occupancy": 1, "stash_occupancy": 1, "hits": 0, "misses": 2}
+
+
+def test_lowered_stash_quota_keeps_bits_until_core_reads_make_room():
+    ledger, lines = stash_ledger()
+    for line in lines[:3]:
+        stash(ledger, line)
+    ledger.set_partition(PART_B, stash=1)
+    assert ledger.counters(1, PART_B)["stash_occupancy"] == 3
+    ledger.read(IO, lines[0], user(partition=PART_B))
+    assert ledger.stashed(lines[0]), "an I/O read hit keeps the stash bit"
+    ledger.read(CORE, lines[0], user(partition=PART_A))
+    ledger.read(CORE, lines[1], user(partition=PART_A))
+    assert ledger.counters(1, PART_B)["stash_occupancy"] == 1
+    # At the lowered quota nothing is stashed, one more read makes room for one line
+    stash(ledger, lines[0])
+    assert not ledger.stashed(lines[0])
+    ledger.read(CORE, lines[2], user(partition=PART_B))
+    stash(ledger, lines[3])
+    stash(ledger, lines[1])
+    assert ledger.stashed(lines[3]) and not ledger.stashed(lines[1])
+    assert ledger.counters(1, PART_B)["stash_occupancy"] == 1
+
+
+def test_ledger_invalidation_returns_stash_occupancy():
+    ledger, lines = stash_ledger()
+    stash(ledger, lines[0])
+    ledger.invalidate([lines[0], lines[1]])
+    assert ledger.counters(1, PART_B)["occupancy"] == 2
+    assert ledger.counters(1, PART_B)["stash_occupancy"] == 0
+
+
+def test_ledger_refuses_a_victim_choice_by_rrpv():
+    ledger = PartitionLedger(SMALL)
+    lines = [addr >> 6 for addr in SMALL.lines_in_set(2, 3, 17)]
+    for line in lines[:16]:
+        ledger.read(CORE, line, user(partition=1))
+    with pytest.raises(LedgerLimit):
+        ledger.read(CORE, lines[16], user(partition=1))
+
+
+def test_ledger_follows_the_victim_rules_at_the_capacity_quota():
+    ledger = PartitionLedger(SMALL)
+    lines = [addr >> 6 for addr in SMALL.lines_in_set(2, 3, 4)]
+    ledger.set_partition(1, capacity=1, mask=0x000E)
+    ledger.read(CORE, lines[0], user(partition=1))
+    # One own candidate at the quota: it is replaced
+    assert ledger.read(CORE, lines[1], user(partition=1)) is Outcome.ALLOCATED
+    assert ledger.owner(lines[0]) is None and ledger.counters(2, 1)["occupancy"] == 1
+    # Quota 0 with the own line in a way outside the mask: that line goes and nothing is allocated
+    ledger.set_partition(1, capacity=0, mask=0x0001)
+    assert ledger.read(CORE, lines[2], user(partition=1)) is Outcome.NOT_ALLOCATED
+    assert ledger.counters(2, 1)["occupancy"] == 0
+
+
+def test_model_feeds_the_ledger_from_handshakes():
+    m = LlcModel(SMALL)
+    m.ledger = PartitionLedger(SMALL)
+    m.ledger.set_partition(PART_B, stash=1)
+    first, second = SMALL.lines_in_set(1, 9, 2)
+    write(m, 0, CORE, 1, first, line_bytes(1), usr=user(partition=PART_B))
+    write(m, 0, CORE, 1, second, line_bytes(2), usr=user(partition=PART_B))
+    m.b(CORE, 1, Resp.OKAY, time=4)
+    m.b(CORE, 1, Resp.OKAY, time=5)
+    write(m, 6, IO, 2, first, line_bytes(3), usr=user(partition=PART_A, stash=True))
+    write(m, 6, IO, 2, second, line_bytes(4), strb=0xFF, usr=user(partition=PART_A, stash=True))
+    m.b(IO, 2, Resp.OKAY, time=9)
+    m.b(IO, 2, Resp.OKAY, time=10)
+    read(m, 11, CORE, 3, first, usr=user(partition=PART_A))
+    beat(m, 20, CORE, 3, line_bytes(3))
+    m.finish()
+    assert m.ledger.check(1, PART_B, {"occupancy": 2, "stash_occupancy": 0, "hits": 0, "misses": 2})
+    assert m.ledger.check(1, PART_A, {"occupancy": 0, "stash_occupancy": 0, "hits": 3, "misses": 0})
+    with pytest.raises(ModelError):
+        m.ledger.check(1, PART_B, {"occupancy": 2, "stash_occupancy": 1, "hits": 0, "misses": 2})
+    with pytest.raises(LedgerLimit):
+        write(m, 30, CORE, 1, second, line_bytes(5), lock=1, usr=user(partition=PART_B))
+
+
+def test_stash_ceiling_follows_a_lowered_stash_quota():
+    q = QuotaChecker(SMALL)
+    q.set_stash_quota(PART_B, 2)
+    q.stash_occupancy(1, PART_B, 2, occupancy=4)
+    with pytest.raises(ModelError):
+        q.stash_occupancy(1, PART_B, 3)
+    q.stash_occupancy(0, PART_B, 2)
+    q.set_stash_quota(PART_B, 1)
+    q.stash_occupancy(1, PART_B, 2)
+    q.stash_occupancy(1, PART_B, 1)
+    with pytest.raises(ModelError):
+        q.stash_occupancy(1, PART_B, 2)
+    with pytest.raises(ModelError):
+        q.stash_occupancy(0, PART_B, 1, occupancy=0)
 
 
 # Random serializations must all be accepted
