@@ -1,12 +1,11 @@
 """Corner cases of the requirements and the design-review cases at the ports."""
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 import kn_cases
 from model import Hint, Resp, user
 from top.env import KnTb
-from top.memory import Timing
+from top.memory import MemoryPortRecorder, Timing
 from top.stimulus import lines_of_slice, random_line, same_set
 
 RETAIN = user(hint=Hint.RETAIN)
@@ -71,47 +70,6 @@ async def rmw_then_evict(dut):
     await tb.finish()
 
 
-class MemoryPortActivity:
-    """Handshakes of one memory port, sampled at the clock edge as the scoreboard samples them."""
-
-    def __init__(self, tb, index):
-        self.tb = tb
-        self.index = index
-        self.aw = []
-        self.w = []
-        self.b = []
-        self.ar = []
-        self.sig = tb.m_sig[index]
-        self.wvalid = getattr(tb.dut, f"m{index}_axi_wvalid")
-
-    async def run(self):
-        tb = self.tb
-        bit = 1 << self.index
-        while True:
-            await RisingEdge(tb.dut.clk)
-            if not tb.dut.rst_n.value:
-                continue
-            now = tb.now()
-            fire = {name: int(tb.fire[name].value) & bit for name in ("m_aw", "m_w", "m_b", "m_ar")}
-            if fire["m_aw"]:
-                self.aw.append((now, int(self.sig["awid"].value), int(self.sig["awaddr"].value)))
-            if fire["m_w"]:
-                self.w.append(now)
-            if fire["m_b"]:
-                self.b.append((now, int(self.sig["bid"].value)))
-            if fire["m_ar"]:
-                self.ar.append((now, int(self.sig["araddr"].value)))
-
-    async def wait_write_back(self, addr, limit=4000):
-        """The write-back of `addr` has its AW accepted and shows its W; returns the AW."""
-        for _ in range(limit):
-            found = [entry for entry in self.aw if entry[2] == addr]
-            if found and int(self.wvalid.value):
-                return found[-1]
-            await self.tb.cycles(1)
-        raise AssertionError(f"memory port {self.index}: no write-back of line {addr:#x} waiting with its W")
-
-
 def _hold_w(memory, stall):
     memory.set_stall(stall, hold_w=True)
 
@@ -148,7 +106,7 @@ async def read_of_evicted_line_during_w(dut):
     port, other = tb.ports[0], tb.ports[1]
     slice_index = 2 % tb.cfg.num_slices
     memory = tb.memories[slice_index]
-    activity = MemoryPortActivity(tb, slice_index)
+    activity = MemoryPortRecorder(tb, slice_index)
     watcher = cocotb.start_soon(activity.run())
     # Cycles from a call to its handshake, learned as the rounds go
     ar_latency, w_latency = 1, 2
@@ -162,7 +120,7 @@ async def read_of_evicted_line_during_w(dut):
         _hold_w(memory, stall)
         pending = await _evict_set(tb, slice_index, set_index, port, tag=0x1000 + 32 * spacing)
         aw_cycle, awid, _ = await activity.wait_write_back(victim)
-        writes_seen = len(activity.w)
+        writes_seen = len(activity.cycles["w"])
 
         # Issue the read and release W so that their handshakes lie `target` cycles apart
         lead = target + ar_latency - w_latency
@@ -176,13 +134,13 @@ async def read_of_evicted_line_during_w(dut):
                 _release_w(memory)
             await tb.cycles(1)
         for _ in range(2000):
-            if read.issued is not None and len(activity.w) > writes_seen:
+            if read.issued is not None and len(activity.cycles["w"]) > writes_seen:
                 break
             await tb.cycles(1)
         else:
             raise AssertionError(f"round {spacing}: no AR handshake of the read or no W of the write-back")
         ar_cycle = read.issued
-        w_cycle = activity.w[writes_seen]
+        w_cycle = activity.cycles["w"][writes_seen]
         memory.set_stall(stall)
         ar_latency = ar_cycle - (start + issue_at)
         w_latency = w_cycle - (start + release_at)
@@ -191,14 +149,14 @@ async def read_of_evicted_line_during_w(dut):
         for item in pending:
             await item.wait()
         await read.wait()
-        fetched = [cycle for cycle, addr in activity.ar if addr == victim and ar_cycle <= cycle <= read.done]
+        fetched = [cycle for cycle, addr in activity.ar() if addr == victim and ar_cycle <= cycle <= read.done]
         met.setdefault(offset, []).append("memory read" if fetched else "forwarded")
         dut._log.info(f"round {spacing}: W accepted {offset} cycles after the read's AR (asked {target}), "
                       f"{'read from memory' if fetched else 'no memory read'}")
         if offset <= 0:
             assert fetched, f"round {spacing}: W accepted before the read's AR, but the read did not read memory"
         if fetched:
-            answered = [cycle for cycle, bid in activity.b if bid == awid and aw_cycle < cycle < fetched[0]]
+            answered = [cycle for cycle, bid in activity.b() if bid == awid and aw_cycle < cycle < fetched[0]]
             assert answered, (f"round {spacing}: memory read of line {victim:#x} at cycle {fetched[0]} "
                               "before the B of its write-back")
     watcher.cancel()

@@ -9,7 +9,7 @@ import kn_cases
 from model import Hint, user
 from top import coverage
 from top.env import KnTb
-from top.memory import Timing
+from top.memory import MemoryPortRecorder, Timing
 from top.stimulus import FULL, lines_of_slice, random_line
 
 WINDOW = 20_000
@@ -218,50 +218,6 @@ async def full_line_write_stream(dut):
                    f"one-port full-line write stream {value:.3f} lines per cycle, target 0.5")
 
 
-class MemoryPortInFlight:
-    """Handshake cycles of one memory port, sampled at the clock edge as the scoreboard samples them."""
-
-    def __init__(self, tb, index):
-        self.tb = tb
-        self.index = index
-        self.sig = tb.m_sig[index]
-        self.clear()
-
-    def clear(self):
-        """Start a new record; nothing may be in flight at the port."""
-        self.cycles = {name: [] for name in ("aw", "w", "b", "ar", "r")}
-        self.aw_lines = []
-        self.w_strobes = []
-
-    async def run(self):
-        tb = self.tb
-        bit = 1 << self.index
-        while True:
-            await RisingEdge(tb.dut.clk)
-            if not tb.dut.rst_n.value:
-                continue
-            now = tb.now()
-            for name in self.cycles:
-                if int(tb.fire[f"m_{name}"].value) & bit:
-                    self.cycles[name].append(now)
-                    if name == "aw":
-                        self.aw_lines.append(int(self.sig["awaddr"].value))
-                    elif name == "w":
-                        self.w_strobes.append(int(self.sig["wstrb"].value))
-
-    def count(self, name, cycle):
-        """Handshakes of a channel up to and including `cycle`."""
-        return bisect_right(self.cycles[name], cycle)
-
-    def in_flight(self, opened, closed, cycle):
-        return self.count(opened, cycle) - self.count(closed, cycle)
-
-    def most(self, opened, closed, first, last):
-        """The most transactions between their `opened` and `closed` handshakes at once in [first, last]."""
-        events = {first} | {c for c in self.cycles[opened] + self.cycles[closed] if first <= c <= last}
-        return max(self.in_flight(opened, closed, cycle) for cycle in events)
-
-
 def evictions_in_flight(misses, port, first, last):
     """The most dirty evictions known to be in flight at once in [first, last].
 
@@ -310,7 +266,7 @@ async def dirty_evictions_in_flight(dut):
     await warm(tb, tb.ports[0], [addr for group in resident for addr in group])
     dirty = {addr for group in resident for addr in group}
 
-    port = MemoryPortInFlight(tb, target)
+    port = MemoryPortRecorder(tb, target)
     watcher = cocotb.start_soon(port.run())
     results = {}
     problems = []
@@ -386,7 +342,7 @@ async def misses_in_flight(dut):
     cfg = tb.cfg
     target = case["slice"]
     lines = lines_of_slice(cfg, target, case["misses"], start=case["start"])
-    port = MemoryPortInFlight(tb, target)
+    port = MemoryPortRecorder(tb, target)
     watcher = cocotb.start_soon(port.run())
     tb.mem_latency["read"].clear()
     start = tb.now()

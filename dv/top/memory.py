@@ -1,9 +1,10 @@
 """Memory-port model: AxiRam with programmable latency, backpressure and injected errors."""
 
 import random
+from bisect import bisect_right
 
 import cocotb
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from cocotbext.axi import AxiBus, AxiRam
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
 from cocotbext.axi.constants import AxiResp
@@ -230,3 +231,82 @@ class KnMemory(AxiRam):
     def clear_errors(self):
         self.read_errors.clear()
         self.write_errors.clear()
+
+
+class MemoryPortRecorder:
+    """Handshakes of one memory port, sampled at the clock edge as the scoreboard samples them."""
+
+    CHANNELS = ("aw", "w", "b", "ar", "r")
+
+    def __init__(self, tb, index):
+        self.tb = tb
+        self.index = index
+        self.sig = tb.m_sig[index]
+        self.wvalid = getattr(tb.dut, f"m{index}_axi_wvalid")
+        self.clear()
+
+    def clear(self):
+        """Start a new record; nothing may be in flight at the port."""
+        self.cycles = {name: [] for name in self.CHANNELS}
+        self.aw_ids = []
+        self.aw_lines = []
+        self.w_strobes = []
+        self.b_ids = []
+        self.ar_lines = []
+
+    async def run(self):
+        tb = self.tb
+        bit = 1 << self.index
+        sig = self.sig
+        while True:
+            await RisingEdge(tb.dut.clk)
+            if not tb.dut.rst_n.value:
+                continue
+            now = tb.now()
+            for name in self.CHANNELS:
+                if not int(tb.fire[f"m_{name}"].value) & bit:
+                    continue
+                self.cycles[name].append(now)
+                if name == "aw":
+                    self.aw_ids.append(int(sig["awid"].value))
+                    self.aw_lines.append(int(sig["awaddr"].value))
+                elif name == "w":
+                    self.w_strobes.append(int(sig["wstrb"].value))
+                elif name == "b":
+                    self.b_ids.append(int(sig["bid"].value))
+                elif name == "ar":
+                    self.ar_lines.append(int(sig["araddr"].value))
+
+    # Records as (cycle, fields) tuples
+
+    def aw(self):
+        return list(zip(self.cycles["aw"], self.aw_ids, self.aw_lines))
+
+    def b(self):
+        return list(zip(self.cycles["b"], self.b_ids))
+
+    def ar(self):
+        return list(zip(self.cycles["ar"], self.ar_lines))
+
+    # Counts
+
+    def count(self, name, cycle):
+        """Handshakes of a channel up to and including `cycle`."""
+        return bisect_right(self.cycles[name], cycle)
+
+    def in_flight(self, opened, closed, cycle):
+        return self.count(opened, cycle) - self.count(closed, cycle)
+
+    def most(self, opened, closed, first, last):
+        """The most transactions between their `opened` and `closed` handshakes at once in [first, last]."""
+        events = {first} | {c for c in self.cycles[opened] + self.cycles[closed] if first <= c <= last}
+        return max(self.in_flight(opened, closed, cycle) for cycle in events)
+
+    async def wait_write_back(self, addr, limit=4000):
+        """The write-back of `addr` has its AW accepted and shows its W; returns the AW."""
+        for _ in range(limit):
+            found = [entry for entry in self.aw() if entry[2] == addr]
+            if found and int(self.wvalid.value):
+                return found[-1]
+            await self.tb.cycles(1)
+        raise AssertionError(f"memory port {self.index}: no write-back of line {addr:#x} waiting with its W")
