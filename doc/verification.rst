@@ -22,7 +22,7 @@ The Python side lives in ``dv/top``:
    * - ``ports.py``
      - request-port driver on cocotbext-axi's AW, W and AR sources, with random RREADY and BREADY
    * - ``memory.py``
-     - ``KnMemory``, an ``AxiRam`` with pipelined read and write engines, programmable latency and jitter, random gaps on every channel, held AW or W, and SLVERR or DECERR per line
+     - ``KnMemory``, an ``AxiRam`` with pipelined read and write engines, programmable latency and jitter, random gaps on every channel, held AW or W, and SLVERR or DECERR per line, and ``MemoryPortRecorder``, which records the handshakes of one memory port for the tests that time them
    * - ``regs.py``
      - register access by header name, offsets and fields parsed from ``sw/kn_llc_regs.h``, and the maintenance and way power polls (see Status polls)
    * - ``budget.py``
@@ -105,6 +105,8 @@ A test that runs one stimulus per parameter set has the seed of each set written
      - the tag bit pairs flipped in the pending ways
    * - ``top_review3.toml``
      - the gaps between the two exclusive reads of the miss-then-hit case
+   * - ``top_stash.toml``
+     - the two partitions, stash quotas, lines and spacing of the stash test on another partition's lines
    * - ``unit_common.toml``
      - parameter tables of the shared primitives and the seed of each random test by build name
    * - ``unit_csr.toml``
@@ -141,6 +143,8 @@ Reference model
      - the atomic ALU
    * - ``quota.py``
      - partition accounting checks on monitor samples
+   * - ``ledger.py``
+     - ``PartitionLedger``, the lines, ways, partitions and stash bits of directed traffic, with the exact counters they give
    * - ``memport.py``
      - the rules of the memory ports
 
@@ -204,6 +208,10 @@ Partition accounting
 --------------------
 
 ``QuotaChecker`` checks monitor samples. Occupancy never exceeds the capacity quota, except after the quota is lowered, when it may never grow while it is above the quota. Occupancy of a partition in a slice is at most the number of distinct lines that its requests could have allocated there. After traffic stops, MON_HITS plus MON_MISSES equals the line requests of the partition that the model counted, and the memory byte counter of a slice that only one partition used equals 64 times the handshakes on its memory port.
+
+Stash occupancy follows the same ceiling against the stash quota, and it never exceeds occupancy. The ceiling holds whichever partition sent the stash, because a stash sets a line's stash bit only while the stash occupancy of the partition that owns the line after the stash is below that partition's stash quota. On a miss that allocates this is the stash's own partition. On a hit it is the partition recorded in the line, which keeps its partition and way, so a stash of partition A onto a line of partition B is checked against B's stash quota and raises B's stash occupancy. A stash hit on a line whose stash bit is already set changes no counter.
+
+Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to the model, which then gets every line request as the monitor reports it. The ledger applies the requests in that order, so the test keeps requests that can meet on a line or a quota apart in time or on one port. It allocates as section "Victims" of *Knighton-LLC interface* says, as long as that needs no RRIP state, and raises ``LedgerLimit`` when a miss would have to choose a victim among valid lines by their RRPVs, or when a request meets an exclusive monitor, a memory error or an uncorrectable error. For every slice and partition it then gives occupancy, stash occupancy, hits and misses.
 
 Tests
 =====
@@ -587,6 +595,10 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - a full or partial stash joins a pending read miss with five merged writes, then a read of the line
      - passed
+   * - ``test_stash_hit_quota_of_line_partition``
+     - layout
+     - partition A stashes from the I/O port onto lines that the core port wrote for partition B, in both slices: with B one below and at its stash quota, spaced and back to back, on a line already stashed, after a core read hit has cleared a stash bit, with A at its own stash quota of 0 while B has room, A's own stash misses under and at its quota, and B's stash quota lowered below its stash occupancy. After every step MON_OCCUPANCY, MON_STASH_OCCUPANCY, MON_HITS and MON_MISSES of A and B in every slice are compared with the ledger (``test_stash.py``, ``cocotb_stash.py``, ``top_stash.toml``), and every line is read back before the final clean and memory compare
+     - expected failure (strict), because stash hits are checked against the stashing partition's quota. B's stash occupancy reads 4 after A's two spaced stashes at B's quota of 2 (model 2), and A at its stash quota of 0 leaves B's line without its bit (model sets it). Occupancy, hits, misses, read data and memory all agree with the model
    * - ``test_partition_quota_and_counters``
      - layout
      - occupancy sampled under traffic against a quota of 24 and then a lowered quota of 8, MON_HITS and MON_MISSES against the model, MON_MEM_BYTES equal to 64 bytes per memory handshake of the slice
@@ -1243,6 +1255,9 @@ Reference model self-tests
    * - partition accounting
      - 4
      - QuotaChecker: the ceiling after a lowered quota, occupancy bounded by the lines a partition could allocate, no-allocate requests install nothing: ``test_quota_ceiling_follows_a_lowered_quota``, ``test_occupancy_bounded_by_lines_the_partition_touched``, ``test_no_allocate_reads_do_not_count_as_installs``, ``test_no_allocate_atomic_does_not_install``
+   * - stash quotas and the partition ledger
+     - 10
+     - A stash hit is checked against the stash quota of the line's partition and charges that partition, below and at that quota, a hit on a stashed line changes no counter, a stash miss over its own quota is written around, a lowered stash quota keeps its bits until core read hits make room, invalidation returns stash occupancy, the ledger's victim rules and its limit, the ledger fed from handshakes, and the stash ceiling of QuotaChecker: ``test_stash_hit_below_line_partition_quota_charges_the_line_partition``, ``test_stash_hit_at_line_partition_quota_is_written_without_the_bit``, ``test_stash_hit_on_a_stashed_line_changes_no_counter``, ``test_stash_miss_over_its_own_quota_is_written_around``, ``test_lowered_stash_quota_keeps_bits_until_core_reads_make_room``, ``test_ledger_invalidation_returns_stash_occupancy``, ``test_ledger_refuses_a_victim_choice_by_rrpv``, ``test_ledger_follows_the_victim_rules_at_the_capacity_quota``, ``test_model_feeds_the_ledger_from_handshakes``, ``test_stash_ceiling_follows_a_lowered_stash_quota``
    * - memory ports
      - 1
      - The memory-port checker refuses a write to a line with a read outstanding, a line of another slice and an address that is not line-aligned: ``test_memory_port_rules``
