@@ -60,7 +60,6 @@ class PartitionLedger:
         self.stash_occupancy = {}
         self.hits = {}
         self.misses = {}
-        self.history = []
 
     # Configuration
 
@@ -84,11 +83,11 @@ class PartitionLedger:
             self._count(self.hits, key)
             if state.stash and not self.cfg.is_io_port(port):
                 self._set_stash(line, state, False)
-            return self._note(port, line, user, "read", Outcome.HIT)
+            return Outcome.HIT
         self._count(self.misses, key)
         if user.hint == Hint.NO_ALLOCATE:
-            return self._note(port, line, user, "read", Outcome.NOT_ALLOCATED)
-        return self._note(port, line, user, "read", self._allocate(line, user.partition, write=False))
+            return Outcome.NOT_ALLOCATED
+        return self._allocate(line, user.partition, write=False)
 
     def write(self, port, line, usr, full):
         """A write, stash or atomic line request."""
@@ -96,7 +95,6 @@ class PartitionLedger:
         io = self.cfg.is_io_port(port)
         atomic = bool(user.atomic)
         stash = io and user.stash and user.hint != Hint.NO_ALLOCATE and not atomic
-        kind = "atomic" if atomic else "stash" if stash else "write"
         key = self._key(line, user.partition)
         state = self.lines.get(line)
         if state is not None:
@@ -105,18 +103,18 @@ class PartitionLedger:
             owner = self._key(line, state.partition)
             if stash and not state.stash and self._stash_room(owner):
                 self._set_stash(line, state, True)
-            return self._note(port, line, user, kind, Outcome.HIT)
+            return Outcome.HIT
         self._count(self.misses, key)
         allocates = user.hint != Hint.NO_ALLOCATE and (atomic or stash or not io)
         if stash and not self._stash_room(key):
             allocates = False
         if not allocates:
             outcome = Outcome.NOT_ALLOCATED if atomic else Outcome.WRITTEN_AROUND
-            return self._note(port, line, user, kind, outcome)
+            return outcome
         outcome = self._allocate(line, user.partition, write=True, stash=stash)
         if outcome is Outcome.NOT_ALLOCATED and not atomic:
             outcome = Outcome.WRITTEN_AROUND
-        return self._note(port, line, user, kind, outcome)
+        return outcome
 
     # Maintenance
 
@@ -126,13 +124,8 @@ class PartitionLedger:
             if line in self.lines:
                 self._evict(line)
 
-    def invalidate_partition(self, partition):
-        self.invalidate([line for line, state in self.lines.items() if state.partition == partition])
-
-    def invalidate_all(self):
-        self.invalidate(list(self.lines))
-
     def clean(self, lines=None):
+        """Lines written to memory by a clean; a write at the quota may evict them again."""
         for line in self.lines if lines is None else lines:
             if line in self.lines:
                 self.lines[line].dirty = False
@@ -194,10 +187,6 @@ class PartitionLedger:
     def _set_stash(self, line, state, value):
         state.stash = value
         self._count(self.stash_occupancy, self._key(line, state.partition), 1 if value else -1)
-
-    def _note(self, port, line, user, kind, outcome):
-        self.history.append((port, line << LINE_SHIFT, user.partition, kind, outcome))
-        return outcome
 
     def _allocate(self, line, partition, write, stash=False):
         """Victim rules of a miss that may allocate: a way, or no allocation."""
