@@ -38,7 +38,8 @@ rtl/slice/kn_tagpipe.sv
 rtl/slice/kn_mshr_pkg.sv
 rtl/slice/kn_mshr.sv
 rtl/slice/kn_mem_stat.sv
-rtl/slice/kn_mem_wr.sv
+rtl/slice/kn_mem_wb.sv
+rtl/slice/kn_mem_trk.sv
 rtl/slice/kn_mem.sv
 rtl/slice/kn_data_pkg.sv
 rtl/slice/kn_ingress_port.sv

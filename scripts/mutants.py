@@ -334,7 +334,7 @@ def prove_by_sby(row, folder):
     gate.write_text(declaration.sub(rf"\g<1>{top}_gate", mutated))
     gold = sources(ROOT, FILE_LISTS[row["unit"]])
     config = proof / "equivalence.sby"
-    # Bitwuzla, because yices had not finished the kn_mem_wr induction after 15 minutes
+    # Bitwuzla, because yices had not finished the induction of the write-tracking miter after 15 minutes
     config.write_text(
         "[options]\nmode prove\ndepth 1\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n"
         f"read_slang -I {ROOT}/rtl/common {gold} {gate} {harness} --top {harness.stem} {params}\n"

@@ -36,7 +36,7 @@ port_bits = awk -v top=$(1) '$$1 == "module" { split($$2, name, "("); inside = (
 # listed in Synthesis and layout, section "Layout blocks".
 LAYOUT_UNITS := kn_csr kn_maint kn_ingress kn_mshr \
   kn_tp_array kn_tp_commit kn_tp_errors kn_replay_q kn_atomic kn_repl \
-  kn_mem_wr kn_mem_stat \
+  kn_mem_wb kn_mem_trk kn_mem_stat \
   kn_data_bank kn_data_issue kn_data_port kn_data_read kn_data_rsp kn_fill_merge \
   kn_dist_port kn_dist_port_io kn_dist_rsp kn_dist_rsp_ack
 # A block that is a module under other parameters than its defaults has a

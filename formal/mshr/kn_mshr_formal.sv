@@ -473,7 +473,7 @@ module kn_mshr_formal
   assign w_fire  = wvalid && w_ready_i;
   assign r_fire  = r_valid_i && rready;
   assign b_fire  = b_valid_i && bready;
-  assign w_trk   = u_mem.u_wr.w_head.trk;
+  assign w_trk   = u_mem.u_trk.w_trk_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -599,7 +599,7 @@ module kn_mshr_formal
     if (rst_n) begin
       cover (req_blocked);
       cover (u_mem.fwd_take);
-      cover (b_fire && u_mem.u_wr.trk_waits_q != '0);
+      cover (b_fire && u_mem.u_trk.trk_waits_q != '0);
       cover (inval_done);
       cover (closing && u_mshr.count_q[u_mshr.merge_idx_q] >= 4'd2);
       cover (closed_q == 3'd2);
@@ -659,18 +659,22 @@ module kn_mshr_formal
       rec[i] = u_mshr.record_q[i];
     end
     mv = u_mshr.valid_q;
-    tv = u_mem.u_wr.trk_valid_q;
+    tv = u_mem.u_trk.trk_valid_q;
     for (int t = 0; t < TRK_DEPTH; t++) begin
-      tl[t] = u_mem.u_wr.trk_line_q[t];
-      tp[t] = u_mem.u_wr.trk_pred_q[t];
+      tl[t] = u_mem.u_trk.trk_line_q[t];
+      tp[t] = u_mem.u_trk.trk_pred_q[t];
     end
     ar_count = u_mem.u_ar_fifo.count_q;
-    aw_count = u_mem.u_wr.u_aw_fifo.count_q;
+    aw_count = u_mem.u_trk.aw_count_q;
     ar_rd = u_mem.u_ar_fifo.read_index_q;
-    aw_rd = u_mem.u_wr.u_aw_fifo.read_index_q;
+    aw_rd = u_mem.u_trk.aw_read_q;
     for (int k = 0; k < 2; k++) begin
       ar_slot[k] = u_mem.u_ar_fifo.storage_q[ar_rd^1'(k)];
-      aw_slot[k] = u_mem.u_wr.u_aw_fifo.storage_q[aw_rd^1'(k)];
+      // A slot written in the last cycle shows the RAM copy, as AW does
+      aw_slot[k].trk = u_mem.u_trk.aw_trk_q[aw_rd^1'(k)];
+      {aw_slot[k].line, aw_slot[k].part} =
+          (u_mem.u_trk.aw_late_q && u_mem.u_trk.aw_late_slot_q == (aw_rd ^ 1'(k))) ?
+          u_mem.u_trk.aw_ram_rdata : u_mem.u_trk.aw_addr_q[aw_rd^1'(k)];
     end
     done_count = u_mshr.u_done_fifo.count_q;
     done_rd = u_mshr.u_done_fifo.read_index_q;
@@ -933,26 +937,26 @@ module kn_mshr_formal
       end
 
       // Forward copies
-      if (u_mem.u_wr.fwd_inflight_q) begin
-        assert (32'(u_mem.u_wr.fwd_inflight_mshr_q) < NUM);
-        assert (st[u_mem.u_wr.fwd_inflight_mshr_q[EntryW-1:0]] == StMem);
-        assert (rec[u_mem.u_wr.fwd_inflight_mshr_q[EntryW-1:0]].fwd);
-        assert (!u_mem.u_wr.fwd_valid_q);
+      if (u_mem.u_wb.fwd_inflight_q) begin
+        assert (32'(u_mem.u_wb.fwd_inflight_mshr_q) < NUM);
+        assert (st[u_mem.u_wb.fwd_inflight_mshr_q[EntryW-1:0]] == StMem);
+        assert (rec[u_mem.u_wb.fwd_inflight_mshr_q[EntryW-1:0]].fwd);
+        assert (!u_mem.u_wb.fwd_valid_q);
       end
-      if (u_mem.u_wr.fwd_valid_q) begin
-        assert (32'(u_mem.u_wr.fwd_fill_o.mshr) < NUM);
-        assert (st[u_mem.u_wr.fwd_fill_o.mshr[EntryW-1:0]] == StMem);
-        assert (rec[u_mem.u_wr.fwd_fill_o.mshr[EntryW-1:0]].fwd);
+      if (u_mem.u_wb.fwd_valid_q) begin
+        assert (32'(u_mem.u_wb.fwd_fill_o.mshr) < NUM);
+        assert (st[u_mem.u_wb.fwd_fill_o.mshr[EntryW-1:0]] == StMem);
+        assert (rec[u_mem.u_wb.fwd_fill_o.mshr[EntryW-1:0]].fwd);
       end
       if (u_mshr.req_valid_q && u_mshr.mshr_mem_req_o.fwd) begin
-        assert (!(u_mem.u_wr.fwd_inflight_q && u_mem.u_wr.fwd_inflight_mshr_q == u_mshr.mshr_mem_req_o.idx));
-        assert (!(u_mem.u_wr.fwd_valid_q && u_mem.u_wr.fwd_fill_o.mshr == u_mshr.mshr_mem_req_o.idx));
+        assert (!(u_mem.u_wb.fwd_inflight_q && u_mem.u_wb.fwd_inflight_mshr_q == u_mshr.mshr_mem_req_o.idx));
+        assert (!(u_mem.u_wb.fwd_valid_q && u_mem.u_wb.fwd_fill_o.mshr == u_mshr.mshr_mem_req_o.idx));
       end
       for (int m = 0; m < NUM; m++) begin
         if (st[m] == StMem && rec[m].fwd) begin
-          assert ((u_mem.u_wr.fwd_inflight_q &&
-              u_mem.u_wr.fwd_inflight_mshr_q == KN_MSHR_W'(m)) ||
-              (u_mem.u_wr.fwd_valid_q && u_mem.u_wr.fwd_fill_o.mshr == KN_MSHR_W'(m)));
+          assert ((u_mem.u_wb.fwd_inflight_q &&
+              u_mem.u_wb.fwd_inflight_mshr_q == KN_MSHR_W'(m)) ||
+              (u_mem.u_wb.fwd_valid_q && u_mem.u_wb.fwd_fill_o.mshr == KN_MSHR_W'(m)));
         end
       end
 
@@ -967,41 +971,50 @@ module kn_mshr_formal
       assert (trk_q == tv);
       for (int t = 0; t < TRK_DEPTH; t++) begin
         if (tv[t]) assert (tl[t] == line_of(trk_line_q[t]));
-        if (aw_done_q[t] || w_done_q[t]) assert (tv[t] && u_mem.u_wr.trk_issued_q[t]);
+        if (aw_done_q[t] || w_done_q[t]) assert (tv[t] && u_mem.u_trk.trk_issued_q[t]);
         if (aw_done_q[t]) assert (!in_aw[t]);
       end
       assert (aw_count <= 2'd2);
-      if (u_mem.u_wr.w_valid_q) begin
-        assert (tv[w_trk] && u_mem.u_wr.trk_issued_q[w_trk]);
+      if (u_mem.u_wb.w_valid_q) begin
+        assert (tv[w_trk] && u_mem.u_trk.trk_issued_q[w_trk]);
         assert (!w_done_q[w_trk]);
-        assert (u_mem.u_wr.w_head.wb == u_mem.u_wr.trk_wb_q[w_trk]);
+        assert (u_mem.u_wb.w_wb_q == u_mem.u_trk.trk_wb_q[w_trk]);
       end
-      assert (u_mem.u_wr.u_aw_fifo.write_index_q == (aw_rd ^ aw_count[0]));
+      assert (u_mem.u_trk.aw_write_q == (aw_rd ^ aw_count[0]));
+      if (u_mem.u_trk.aw_late_q) begin
+        assert (aw_count != 2'd0 && u_mem.u_trk.aw_late_slot_q == !u_mem.u_trk.aw_write_q);
+      end
+      for (int t = 0; t < TRK_DEPTH; t++) begin
+        if (tv[t]) begin
+          assert (u_mem.u_trk.u_aw_ram.array_q[t][KN_PART_W+:KN_LINE_W] == tl[t]);
+          assert (u_mem.u_trk.u_b_ram.array_q[t] == tl[t]);
+        end
+      end
       if (aw_count == 2'd2) assert (aw_slot[0].trk != aw_slot[1].trk);
       for (int k = 0; k < 2; k++) begin
         if (2'(k) < aw_count) begin
-          assert (tv[aw_slot[k].trk] && u_mem.u_wr.trk_issued_q[aw_slot[k].trk]);
+          assert (tv[aw_slot[k].trk] && u_mem.u_trk.trk_issued_q[aw_slot[k].trk]);
           assert (aw_slot[k].line == tl[aw_slot[k].trk]);
         end
       end
 
       // Writes of one line form a chain in allocation order
       for (int t = 0; t < TRK_DEPTH; t++) begin
-        if (tv[t] && u_mem.u_wr.trk_waits_q[t]) begin
+        if (tv[t] && u_mem.u_trk.trk_waits_q[t]) begin
           assert (tv[tp[t]] && tp[t] != trk_t'(t) && tl[tp[t]] == tl[t]);
-          assert (!u_mem.u_wr.trk_youngest_q[tp[t]]);
+          assert (!u_mem.u_trk.trk_youngest_q[tp[t]]);
           assert (older_q[t] == (older_q[tp[t]] | (TRK_DEPTH'(1) << tp[t])));
-          assert (!u_mem.u_wr.trk_issued_q[t]);
+          assert (!u_mem.u_trk.trk_issued_q[t]);
         end
-        if (tv[t] && !u_mem.u_wr.trk_waits_q[t]) assert (older_q[t] == '0);
+        if (tv[t] && !u_mem.u_trk.trk_waits_q[t]) assert (older_q[t] == '0);
         for (int u = 0; u < TRK_DEPTH; u++) begin
           if (tv[t] && older_q[t][u]) begin
             assert (tv[u] && u != t && tl[u] == tl[t] && !older_q[u][t]);
           end
           if (tv[t] && tv[u] && u != t && tl[u] == tl[t]) assert (older_q[t][u] || older_q[u][t]);
-          if (tv[t] && u_mem.u_wr.trk_youngest_q[t] && tv[u]) assert (!older_q[u][t]);
+          if (tv[t] && u_mem.u_trk.trk_youngest_q[t] && tv[u]) assert (!older_q[u][t]);
         end
-        if (tv[t] && !u_mem.u_wr.trk_youngest_q[t]) begin
+        if (tv[t] && !u_mem.u_trk.trk_youngest_q[t]) begin
           logic younger;
           younger = 1'b0;
           for (int u = 0; u < TRK_DEPTH; u++) younger |= tv[u] && older_q[u][t];

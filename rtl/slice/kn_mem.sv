@@ -143,12 +143,46 @@ module kn_mem
   logic b_enable;
   logic stat_hold;
   logic b_err;
-  logic [KN_LINE_W-1:0] b_err_line;
+  logic [1:0] b_err_resp;
+  logic trk_wb_issue;
+  logic [KN_WB_W-1:0] trk_wb_issue_idx;
+  logic wb_trk_fwd_busy;
+  logic wb_trk_w_valid;
 
-  kn_mem_wr #(
+  kn_mem_wb #(
+      .WB_DEPTH(WB_DEPTH)
+  ) u_wb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_i        (tagpipe_mem_wr_alloc_t4_i),
+      .wb_idx_o       (mem_tagpipe_wb_idx_t4_o),
+      .wb_free_count_o(mem_tagpipe_wb_free_count_t2_o),
+      .pin_i          (tagpipe_mem_fwd_pin_t4_i),
+      .pin_idx_i      (tagpipe_mem_fwd_pin_idx_t4_i),
+      .wb_valid_i     (data_mem_wb_valid_i),
+      .wb_i           (data_mem_wb_i),
+      .issue_go_i     (trk_wb_issue),
+      .issue_wb_idx_i (trk_wb_issue_idx),
+      .fwd_go_i       (fwd_accept),
+      .fwd_wb_idx_i   (mshr_mem_req_i.fwd_idx),
+      .fwd_mshr_idx_i (mshr_mem_req_i.idx),
+      .fwd_busy_o     (wb_trk_fwd_busy),
+      .fwd_valid_o    (fwd_valid),
+      .fwd_fill_o     (fwd_fill),
+      .fwd_take_i     (fwd_take),
+      .wvalid_o       (wb_trk_w_valid),
+      .wready_i       (m_axi_wready_i),
+      .wdata_o        (m_axi_wdata_o),
+      .wstrb_o        (m_axi_wstrb_o),
+      .wb_freed_o     (mem_tagpipe_wb_freed_o)
+  );
+
+  assign m_axi_wvalid_o = wb_trk_w_valid;
+
+  kn_mem_trk #(
       .WB_DEPTH (WB_DEPTH),
       .TRK_DEPTH(TRK_DEPTH)
-  ) u_wr (
+  ) u_trk (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .line_t2_i       (tagpipe_mem_line_t2_i),
@@ -156,47 +190,40 @@ module kn_mem
       .wb_fwd_t2_o     (mem_tagpipe_wb_fwd_t2_o),
       .wb_fwd_idx_t2_o (mem_tagpipe_wb_fwd_idx_t2_o),
       .trk_hit_t2_o    (mem_tagpipe_trk_hit_t2_o),
-      .wb_free_count_o (mem_tagpipe_wb_free_count_t2_o),
       .trk_free_count_o(mem_tagpipe_trk_free_count_t2_o),
       .alloc_i         (tagpipe_mem_wr_alloc_t4_i),
       .alloc_info_i    (tagpipe_mem_wr_alloc_info_t4_i),
-      .wb_idx_o        (mem_tagpipe_wb_idx_t4_o),
+      .alloc_wb_idx_i  (mem_tagpipe_wb_idx_t4_o),
       .trk_idx_o       (mem_tagpipe_trk_idx_t4_o),
-      .pin_i           (tagpipe_mem_fwd_pin_t4_i),
-      .pin_idx_i       (tagpipe_mem_fwd_pin_idx_t4_i),
       .wb_valid_i      (data_mem_wb_valid_i),
-      .wb_i            (data_mem_wb_i),
+      .wb_idx_i        (data_mem_wb_i.wb_idx),
+      .wb_strb_i       (data_mem_wb_i.strb),
       .check_line_i    (mshr_mem_req_i.line),
       .check_own_i     (mshr_mem_req_i.own_trk),
       .check_own_idx_i (mshr_mem_req_i.own_trk_idx),
       .check_blocked_o (check_blocked),
       .fwd_req_i       (mshr_mem_req_valid_i && mshr_mem_req_i.fwd),
-      .fwd_wb_idx_i    (mshr_mem_req_i.fwd_idx),
-      .fwd_mshr_idx_i  (mshr_mem_req_i.idx),
-      .fwd_accept_o    (fwd_accept),
-      .fwd_valid_o     (fwd_valid),
-      .fwd_fill_o      (fwd_fill),
-      .fwd_take_i      (fwd_take),
+      .fwd_busy_i      (wb_trk_fwd_busy),
+      .fwd_go_o        (fwd_accept),
+      .issue_go_o      (trk_wb_issue),
+      .issue_wb_idx_o  (trk_wb_issue_idx),
+      .w_valid_i       (wb_trk_w_valid),
+      .wready_i        (m_axi_wready_i),
       .aw_hold_i       (stat_hold),
       .awvalid_o       (m_axi_awvalid_o),
       .awready_i       (m_axi_awready_i),
       .awid_o          (m_axi_awid_o),
       .awline_o        (awline),
       .awpart_o        (awpart),
-      .wvalid_o        (m_axi_wvalid_o),
-      .wready_i        (m_axi_wready_i),
-      .wdata_o         (m_axi_wdata_o),
-      .wstrb_o         (m_axi_wstrb_o),
       .bvalid_i        (m_axi_bvalid_i),
       .bready_o        (m_axi_bready_o),
       .bid_i           (m_axi_bid_i),
       .bresp_i         (m_axi_bresp_i),
       .b_enable_i      (b_enable),
-      .wb_freed_o      (mem_tagpipe_wb_freed_o),
       .trk_freed_o     (mem_tagpipe_trk_freed_o),
       .trk_freed_line_o(mem_tagpipe_trk_freed_line_o),
       .b_err_o         (b_err),
-      .b_err_line_o    (b_err_line),
+      .b_err_resp_o    (b_err_resp),
       .trk_busy_o      (mem_maint_trk_busy_o)
   );
 
@@ -292,8 +319,9 @@ module kn_mem
 
   // Error records, one queue per channel so that both can report in a cycle.
   // A read error is queued in the cycle after its R beat, when kn_mshr
-  // returns the line, so an R beat is taken only while the queue has room
-  // for it behind the error still on its way.
+  // returns the line, and a write error in the cycle after its B, when
+  // kn_mem_trk reads the line from its RAM copy. A beat is taken only while
+  // its queue has room for it behind the error still on its way.
   localparam int unsigned ErrDepth = 2;
   localparam int unsigned ErrCountW = $clog2(ErrDepth + 1);
 
@@ -302,7 +330,7 @@ module kn_mem
   kn_resp_e r_err_resp_q;
   logic [ErrCountW-1:0] rd_err_count;
   logic rd_err_empty;
-  logic wr_err_full;
+  logic [ErrCountW-1:0] wr_err_count;
   logic wr_err_empty;
   kn_err_t rd_err_in;
   kn_err_t wr_err_in;
@@ -314,7 +342,7 @@ module kn_mem
 
   assign r_err = m_axi_rvalid_i && m_axi_rready_o && (m_axi_rresp_i != KN_RESP_OKAY);
   assign rd_err_room = (32'(rd_err_count) + 32'(r_err_q)) < ErrDepth;
-  assign b_enable = ready_en_q && !wr_err_full;
+  assign b_enable = ready_en_q && ((32'(wr_err_count) + 32'(b_err)) < ErrDepth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -336,9 +364,9 @@ module kn_mem
     rd_err_in.resp = r_err_resp_q;
     wr_err_in = '0;
     wr_err_in.kind = KN_ERR_MEM_WR;
-    wr_err_in.set = KN_SET_W_MAX'(b_err_line[SET_W-1:0]);
-    wr_err_in.line = b_err_line;
-    wr_err_in.resp = kn_resp_e'(m_axi_bresp_i);
+    wr_err_in.set = KN_SET_W_MAX'(mem_tagpipe_trk_freed_line_o[SET_W-1:0]);
+    wr_err_in.line = mem_tagpipe_trk_freed_line_o;
+    wr_err_in.resp = kn_resp_e'(b_err_resp);
   end
 
   kn_fifo #(
@@ -360,19 +388,19 @@ module kn_mem
 
   kn_fifo #(
       .WIDTH($bits(kn_err_t)),
-      .DEPTH(2)
+      .DEPTH(ErrDepth)
   ) u_wr_err_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (b_err),
       .data_i (wr_err_in),
-      .full_o (wr_err_full),
+      // verilator lint_off PINCONNECTEMPTY
+      .full_o (),
+      // verilator lint_on PINCONNECTEMPTY
       .pop_i  (!err_from_rd && err_mem_ready_i && !wr_err_empty),
       .data_o (wr_err_head),
       .empty_o(wr_err_empty),
-      // verilator lint_off PINCONNECTEMPTY
-      .count_o()
-      // verilator lint_on PINCONNECTEMPTY
+      .count_o(wr_err_count)
   );
 
   assign err_from_rd = err_held_q ? err_held_rd_q : !rd_err_empty;
