@@ -201,9 +201,13 @@ Memory ordering
 1. At most one memory transaction per line is outstanding. A write waits for an older write to the same line, and a read waits while a write to its line is tracked.
 2. A miss whose line has write-back entries takes its fill from the youngest of them when that entry holds the whole line with every strobe set and its W has not been accepted yet, and then reads no memory. Otherwise it waits until every write to the line has its B and then reads memory. An entry matched for forwarding is pinned from the T2 match until the copy is done. Its W may be sent meanwhile, but the entry is not freed or reused before the copy.
 
-A memory read error goes back to the requesters as described above. Read errors are logged as ``KN_ERR_MEM_RD`` and write errors as ``KN_ERR_MEM_WR``, both with the line address. A read error is queued in the cycle after its R beat, when ``kn_mshr`` returns the line from its record copy, so an R beat is taken only while the read-error queue (2 deep) has room for it and for the error of the cycle before.
+A memory read error goes back to the requesters as described above. Read errors are logged as ``KN_ERR_MEM_RD`` and write errors as ``KN_ERR_MEM_WR``, both with the line address. A read error is queued in the cycle after its R beat, when ``kn_mshr`` returns the line from its record copy, so an R beat is taken only while the read-error queue (2 deep) has room for it and for the error of the cycle before. A write error is queued in the same way in the cycle after its B (see below).
 
-The line address of a tracked write is held once, in the tracking table, which stays in flops because the T2 lookup, the read check and the chain search all compare it every cycle. The line data and strobes sit in the write-back RAM. Its one read port serves W and the forward copies, alternating when both wait. A W beat is shown straight from the RAM's read register, and the next W is read in the cycle in which WREADY takes the beat, so back-to-back writes go out one per cycle with no W queue. A forward copy may take the port while a W beat still waits for WREADY. The beat then moves into a spill register first, so a forward never waits for the memory to accept W.
+The write side of ``kn_mem`` is two modules. ``kn_mem_trk`` holds the write-tracking table with its T2 lookup, the read check, the chains of writes to one line, the write issue, the AW queue and the B channel. ``kn_mem_wb`` holds the write-back data entries with their pins, the write-back RAM, the W beat and the forward copies. Each is laid out as a block of its own, so the signals between them start or end at a flop on one side. The data buffer passes its allocation index, its W valid flag and a forward-busy flag, all taken from its flops, and the tracking side passes its decision for the RAM read port, which the data buffer only registers.
+
+The line address of a tracked write stays in flops in the tracking table, because the T2 lookup, the read check and the chain search all compare it every cycle. The two readers that take a line by index read their own RAM copy instead (two 64-entry ``kn_ram_1r1w``, written at allocation alongside the flops). One copy holds the line and partition for AW and is read when a write issues. A slot of the 2-entry AW queue takes its line from that copy in the cycle after the issue, and until then the queue head shows the RAM output, so AW leaves in the cycle after the issue as it would from a queue written at the issue. The other copy holds the line for B and is read at the B handshake. Its output is the freed line of the next cycle, and a write error is queued in that cycle with the line and the registered response, so a B is taken only while the write-error queue (2 deep) has room for it and for the error of the cycle before.
+
+The line data and strobes sit in the write-back RAM. Its one read port serves W and the forward copies, alternating when both wait. The choice is made in ``kn_mem_trk`` next to the issue pick, from the W valid and forward-busy flags of ``kn_mem_wb``. A W beat is shown straight from the RAM's read register, and the next W is read in the cycle in which WREADY takes the beat, so back-to-back writes go out one per cycle with no W queue. A forward copy may take the port while a W beat still waits for WREADY. The beat then moves into a spill register first, so a forward never waits for the memory to accept W. The tracking side keeps the tracking index of the W beat in flight and the data buffer keeps its data entry, and each sets its own sent flag when WREADY takes the beat.
 
 The memory byte counters of the 64 partitions count lines in two 64 x 42-bit RAMs, one for AR and one for AW handshakes, so two events in one cycle never compete for a port. Each handshake is registered, reads its partition's row in the next cycle and writes the row plus one in the cycle after. When the previous event wrote the same row in the cycle of the read, its sum is taken instead of the RAM data. A row that was never written since reset reads as zero, so the RAMs need no clearing. A status read of MEM_BYTES uses both read ports in a cycle in which no event reads, takes the sum written in that cycle where it hits the same row, and returns the two counts added, as bytes, in the cycle after. While a status read waits for its cycle, ``kn_mem`` raises no new ARVALID or AWVALID (one already raised stays), so traffic delays the read by at most a few cycles.
 

@@ -150,12 +150,12 @@ Induction
 
 Plain induction fails on states that the RTL never reaches, so the harness asserts the invariants that rule them out. They are proved in the same run as the property they support:
 
-* every entry state matches the structure that holds the entry: the request register, the AR queue or the outstanding-read table, the forward copy in ``kn_mem_wr``, the walk, the queue of closed lists, the invalidation register and its commit;
+* every entry state matches the structure that holds the entry: the request register, the AR queue or the outstanding-read table, the forward copy in ``kn_mem_wb``, the walk, the queue of closed lists, the invalidation register and its commit;
 * the request copy of the record in RAM holds, for every valid entry, the fields that a request reads from it (line, partition, forward, forward entry and own tracking entry);
 * the T3 stage of the harness agrees with the table: a line with a valid MSHR was a T2 hit or was allocated by the op in T5, the write-back and tracking free counts seen in T2 are still there, the MSHR free count that T3 reads live (as the slice does) leads the table by at most the retirement of that cycle, and an op in T4 that allocates finds no MSHR for its line;
 * the holders that keep a list tail open (``hit_t3_q``, ``hit_t4_q``, ``alloc_d1_q``, ``alloc_d2_q``) match the ops of the harness pipeline, and an append always finds an open list with room;
 * a line that an MSHR reads from memory has no tracked write, and the lines of all records carry zeros above the two harness bits;
-* the tracking table equals the harness copy, the AW queue and the W beat hold only issued, live writes, and the writes of a line form a chain: a waiting write names a live older write of its line as predecessor, its older set is the predecessor's plus the predecessor, any two writes of a line are ordered, and exactly the newest is marked youngest.
+* the tracking table equals the harness copy, both RAM copies of its lines hold the line of every valid entry, the AW queue (whose newest slot may still show the RAM output) and the W beat hold only issued, live writes, and the writes of a line form a chain: a waiting write names a live older write of its line as predecessor, its older set is the predecessor's plus the predecessor, any two writes of a line are ordered, and exactly the newest is marked youngest.
 
 For retirement we also assert, for every filled entry, that the counter plus the cycles the entry can still need is at most ``RETIRE_BOUND``. During the walk the cycles left are computed from the list position, the pop wait and the holders, and in the closed queue from the queue position and the bank wait. After the merge a second counter runs, with a tighter limit in each step of the invalidation. The wait for the invalidation register is the one part that no state function bounds. A lower entry can be served ahead of a waiting entry only once, and that holds only because a served entry needs several cycles (reallocation, memory read, walk and merge) before it can wait again. The induction therefore looks back 14 cycles, enough to cover that wait (12 cycles is not).
 

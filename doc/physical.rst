@@ -346,7 +346,7 @@ block, except the logic below, which no block holds yet.
    * - ``kn_tagpipe``
      - the pipe registers from T2 to T6 with the lookup corrections, the admission count and the replay reservations, and the T3 logic, which has no clock of its own: ``kn_tp_correct``, ``kn_tp_decide`` and ``kn_stash``
    * - ``kn_mem``
-     - the AR queue, the fill port with the forward copy register, and the error queues
+     - the AR queue, the fill port and the error queues
    * - ``kn_data``
      - the access, read, modify and write stage registers, the row locks, the write-data buffer port and the ``kn_amo_alu`` of the modify stage
    * - ``kn_slice``
@@ -366,10 +366,23 @@ rejects, and with the parameters removed the link stopped for want of a LEF
 view of each part.
 
 A replicated block stands for every instance of its module: ``kn_data_bank``
-for the four banks, and every block of a slice for both slices. Two blocks
-are still over the cell limit, so ``make pnr`` refuses them: ``kn_mshr``,
-which stays whole while it is being reduced, and ``kn_mem_wr``, which holds
-nearly all of ``kn_mem``.
+for the four banks, and every block of a slice for both slices. One block
+is still over the cell limit, so ``make pnr`` refuses it: ``kn_mshr``,
+which stays whole while it is being reduced.
+
+The write side of ``kn_mem`` is two blocks, ``kn_mem_wb`` (the write-back
+data entries, their RAM, the W beat and the forward copies) and
+``kn_mem_trk`` (the tracking table, its lookups, the write issue, AW and B).
+Every signal between them starts at a flop of ``kn_mem_wb`` or ends at a
+flop or RAM input of ``kn_mem_wb`` after at most a 2:1 multiplexer, so the
+common port budgets hold and the SDC has no line for them. The data buffer
+passes its next free entry (a priority pick over its entry flags), its W
+valid flag and a forward-busy flag. The tracking side picks the data RAM
+read port for a W beat or a forward copy, next to its issue arbiter, and
+passes that pick with the data entry of the issued write. Before the split
+``kn_mem_wr`` held both at 49,591 cells (9 macros). The line and partition
+that AW and B read by index now come from two 64-entry RAM copies instead of
+64-to-1 multiplexers over the flop table, which stays for the compares.
 
 A part laid out on its own gets the unit SDC at its ports, so a path that
 runs through it from input to output, which was internal to the unit, gets a
@@ -577,9 +590,12 @@ fails.
    * - ``kn_repl``
      - the T2 quota flags, the T3 allocation, eviction and way, and the status valid
      - 100 idle cycles, then three allocations counted for one partition, whose quota flags must follow quotas of 3, 4 and 2, then a victim choice among invalid ways of a mask, which must take the lowest way of the mask
-   * - ``kn_mem_wr``
-     - the T2 hits, both free counts, the line check, the forward valids, AWVALID, WVALID, BREADY, the freed pulses, the write error and the tracked lines
-     - 100 idle cycles, then 50 random lines, for which every entry must be free and nothing may hit, block or be sent
+   * - ``kn_mem_wb``
+     - the next free entry and the free count, the forward busy and valid flags, WVALID and the freed pulse
+     - 100 idle cycles, then 50 cycles in which every entry must be free, the first one offered, and nothing may be forwarded, sent or freed
+   * - ``kn_mem_trk``
+     - the T2 hits, the free count, the line check, both read-port grants, AWVALID, BREADY, the freed pulse, the write error and the tracked lines
+     - 100 idle cycles, then 50 random lines, for which every entry must be free and nothing may hit, block, be granted or be sent, with BREADY high
    * - ``kn_mem_stat``
      - the AR and AW hold and the status valid
      - 100 idle cycles, then reads and writes counted back to back for two partitions, whose byte counts and that of an untouched partition must read back exactly
@@ -615,6 +631,11 @@ machine (``taskset -c 0,1``), and every block passed in 53 minutes with a peak
 of 0.6 GB. The flow
 synthesizes a block only when its netlist is missing or older than its
 sources, so most of a first run is synthesis.
+
+``kn_mem_wb`` and ``kn_mem_trk`` replaced ``kn_mem_wr`` after that run. Each
+passed alone on its own netlist (``make gls-run GLS_RUN_UNIT=kn_mem_wb`` and
+``GLS_RUN_UNIT=kn_mem_trk``), and ``make gls`` over all 23 blocks has not run
+on that RTL.
 
 .. list-table:: Gate-level reset check of every block
    :header-rows: 1
@@ -674,11 +695,16 @@ sources, so most of a first run is synthesis.
      - 110
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_repl``
-   * - ``kn_mem_wr``
-     - 49,591 (9)
+   * - ``kn_mem_wb``
+     - 5,997 (9)
      - 150
      - pass
-     - ``make gls-run GLS_RUN_UNIT=kn_mem_wr``
+     - ``make gls-run GLS_RUN_UNIT=kn_mem_wb``
+   * - ``kn_mem_trk``
+     - 29,863 (2)
+     - 150
+     - pass
+     - ``make gls-run GLS_RUN_UNIT=kn_mem_trk``
    * - ``kn_mem_stat``
      - 2,678 (2)
      - 118
@@ -906,11 +932,11 @@ macros.
      - not read
      - ``make synth UNIT=kn_mshr SIZE=layout``, with the one-record repair lookup and the repair hold (37,321 cells and 172.1 ps with the lookup alone, 67,218 cells and 177 ps before it)
    * - ``kn_mem``
-     - 53,957 (11)
-     - 9,786
-     - 206
-     - 912
-     - ``make synth UNIT=kn_mem SIZE=layout``
+     - 41,315 (13)
+     - 9,030
+     - 194.3
+     - 968.9
+     - ``make synth UNIT=kn_mem SIZE=layout``, with the write side in ``kn_mem_wb`` and ``kn_mem_trk`` and the AW and B lines in RAM copies (53,957 cells and 206 ps before)
    * - ``kn_data``
      - 225,345 (192)
      - 324,503
@@ -952,6 +978,14 @@ time on a machine loaded about four times over (14, 6 and 4 minutes, peaks of
 macros under the rule and were not synthesized again with it. ``kn_dist_rsp``
 keeps its 18 macros, and a run under the rule gave the same figures as its row
 (2 minutes, peak 0.36 GB).
+
+The ``kn_mem`` row was measured again after its write side was split, with
+``kn_mem_wb`` and ``kn_mem_trk`` synthesized beside it on a machine loaded
+five to eight times over (Yosys 10.5 minutes for ``kn_mem``, 4.5 for
+``kn_mem_trk`` and 0.5 for ``kn_mem_wb``, none above 0.45 GB). Its worst
+flop-to-flop path (968.9 ps) is the one that crosses the two blocks, from
+the valid flags of the tracking table through the issue pick to the read
+address of the write-back RAM.
 
 .. list-table:: Synthesis at the full size
    :header-rows: 1
@@ -1159,16 +1193,26 @@ macros, so both are flops, twice the bits of the old table.
      - not run
      - not run
      - ``make synth UNIT=kn_repl SIZE=layout``
-   * - ``kn_mem_wr``
+   * - ``kn_mem_wb``
      - ``kn_mem``
-     - write-back buffer and write tracking
-     - 49,591 (9)
-     - 247.6
-     - refused, over the cell limit
-     - refused, over the cell limit
-     - refused, over the cell limit
-     - refused, over the cell limit
-     - ``make synth UNIT=kn_mem_wr SIZE=layout``
+     - write-back data buffer: entries and pins, data RAM, W beat, forward copies
+     - 5,997 (9)
+     - 786.0
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth UNIT=kn_mem_wb SIZE=layout``
+   * - ``kn_mem_trk``
+     - ``kn_mem``
+     - write tracking: table, T2 lookup, read check, chains, issue and read-port pick, AW queue with the RAM copies, B
+     - 29,863 (2)
+     - 204.2
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth UNIT=kn_mem_trk SIZE=layout``
    * - ``kn_mem_stat``
      - ``kn_mem``
      - byte counters
@@ -2202,8 +2246,8 @@ multiplexer to the port. The clock tree behind both faults is described in
 "Clock tree of kn_data_bank" below. It is not fixed yet. A second layout,
 with the macros placed as one array, was stopped in the setup repair after
 clock tree synthesis (same section). The other units are
-laid out as their blocks (section "Layout blocks"), of which ``kn_mshr`` and
-``kn_mem_wr`` are still refused for their size. The largest contributors of
+laid out as their blocks (section "Layout blocks"), of which ``kn_mshr`` is
+still refused for its size. The largest contributors of
 the units over the limit are flop tables that could be RAMs or could be shared:
 
 .. list-table::
@@ -2222,8 +2266,8 @@ the units over the limit are flop tables that could be RAMs or could be shared:
      - 67,218
      - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits), to which we attribute most of the 26,040 AO221, AO32, AO22 and OR4 cells, 12,915 buffers, and the searched record fields in flops (line, way, no-allocate, partition, stash and write reservation, 3,520 of the 3,648 flops without reset). The readers that take a record by index now read their own RAM copy (five copies of 64 x 74 bits, ten fakeregfile_64x64 macros) instead of a 64-to-1 multiplexer each, which took the unit from 102,434 cells
    * - ``kn_mem``
-     - 53,957
-     - 6,559 flops, each with its enable logic: the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the forward copy register (520 flops) and the W spill register (576 flops). The W FIFO of 1,761 flops is gone, because W is now shown from the write-back RAM's read register, which with the per-partition byte counters in two fakeregfile_64x64 macros took the unit from 89,135 cells
+     - 41,315
+     - 6,138 flops, each with its enable logic: the tracked write lines (``u_trk.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the forward copy register (520 flops) and the W spill register (576 flops). The unit is laid out as ``kn_mem_wb``, ``kn_mem_trk`` and ``kn_mem_stat``, each under the limit. The lines and partitions that AW and B read by index moved from 64-to-1 multiplexers over the flop table into two fakeregfile_64x64 copies, which took the write side from 49,591 cells in ``kn_mem_wr`` to 35,860 in its two blocks (the unit measured 53,957 cells before, with the same byte counters in two macros)
    * - ``kn_ingress``
      - 30,957
      - the per-port two-line data FIFOs (2,304 flops) and the 64 bucket balances (1,024 flops), of 4,811 flops in all. The buckets share one refill adder and one decrement. The regulator's rate and burst RAM is one fakeregfile_64x64.
