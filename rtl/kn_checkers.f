@@ -18,6 +18,7 @@ rtl/checkers/kn_replay_q_binds.sv
 rtl/checkers/kn_tagpipe_binds.sv
 rtl/checkers/kn_mshr_chk.sv
 rtl/checkers/kn_mem_chk.sv
+rtl/checkers/kn_mem_trk_chk.sv
 rtl/checkers/kn_mshr_mem_binds.sv
 rtl/checkers/kn_ingress_chk.sv
 rtl/checkers/kn_data_chk.sv

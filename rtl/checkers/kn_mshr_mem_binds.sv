@@ -89,3 +89,29 @@ bind kn_mem kn_mem_chk #(
     .m_axi_rid_i                   (m_axi_rid_i),
     .m_axi_rlast_i                 (m_axi_rlast_i)
 );
+
+bind kn_mem_trk kn_mem_trk_chk #(
+    .TRK_DEPTH(TRK_DEPTH)
+) u_kn_mem_trk_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .issue_go_o      (issue_go_o),
+    .fwd_go_o        (fwd_go_o),
+    .awvalid_o       (awvalid_o),
+    .awid_o          (awid_o),
+    .awline_o        (awline_o),
+    .bvalid_i        (bvalid_i),
+    .bready_o        (bready_o),
+    .bid_i           (bid_i),
+    .trk_freed_o     (trk_freed_o),
+    .trk_freed_line_o(trk_freed_line_o),
+    .w_valid_i       (w_valid_i),
+    .wready_i        (wready_i),
+    .trk_valid_q     (trk_valid_q),
+    .trk_issued_q    (trk_issued_q),
+    .trk_line_q      (trk_line_q),
+    .aw_count_q      (aw_count_q),
+    .aw_write_q      (aw_write_q),
+    .aw_late_q       (aw_late_q),
+    .aw_late_slot_q  (aw_late_slot_q)
+);
