@@ -1578,7 +1578,7 @@ Mutants
 
 A mutant that no test can kill needs a proof or a written waiver, and the table holds at most two written waivers. A proof is named in the waiver column and runs again in every ``make mutants-ci`` against the mutant copy, after the row's test has passed. ``eqy TOP`` proves TOP equivalent with eqy. ``sby TOP HARNESS NAME=VALUE ...`` runs a SymbiYosys miter from ``formal/equivalence`` with those parameters. The miter instantiates TOP from the repository and ``TOP_gate``, which is the mutant copy of TOP renamed. It proves equal outputs by 1-induction with smtbmc and bitwuzla, from a first cycle in reset and the same power-up contents in every flop without a reset.
 
-Row 23 sets the reset value of ``trk_wsent_q`` in ``kn_mem_wr`` to all ones. Every read of the flag is gated by the valid bit of its tracking entry, and the allocation that sets valid clears the flag, so the mutant is equivalent. Its miter ``formal/equivalence/kn_mem_wr_wsent.sv`` runs with 4 write-back and 4 tracking entries and the full 512-bit line. The induction needs every flop of the two sides equal, except that the sent flags need only agree for valid entries. At the slice's own size (32 and 64 entries) the miter passed once, in 26 minutes, on the earlier ``kn_mem_wr`` that still had its W FIFO. That is too long for CI, and the miter has not run at that size on the current RTL, so the proof does not cover that size directly. The argument above does not depend on the number of entries.
+Row 23 sets the reset value of ``trk_wsent_q`` in ``kn_mem_trk`` to all ones. Every read of the flag is gated by the valid bit of its tracking entry, and the allocation that sets valid clears the flag, so the mutant is equivalent. Its miter ``formal/equivalence/kn_mem_trk_wsent.sv`` runs with 4 tracking entries (``WB_DEPTH`` 4 sizes only the index of the data entries). The induction needs every flop of the two sides equal, except that the sent flags need only agree for valid entries. The argument above does not depend on the number of entries. At the slice's own size (``WB_DEPTH`` 32, ``TRK_DEPTH`` 64) the miter passed once on the current RTL, in 7 min 44 s on a machine loaded about six times over, which is too long for CI, so the row keeps the small size.
 
 Performance
 ===========
