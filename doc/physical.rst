@@ -373,13 +373,15 @@ which stays whole while it is being reduced.
 The write side of ``kn_mem`` is two blocks, ``kn_mem_wb`` (the write-back
 data entries, their RAM, the W beat and the forward copies) and
 ``kn_mem_trk`` (the tracking table, its lookups, the write issue, AW and B).
-Every signal between them starts at a flop of ``kn_mem_wb`` or ends at a
-flop or RAM input of ``kn_mem_wb`` after at most a 2:1 multiplexer, so the
-common port budgets hold and the SDC has no line for them. The data buffer
-passes its next free entry (a priority pick over its entry flags), its W
-valid flag and a forward-busy flag. The tracking side picks the data RAM
-read port for a W beat or a forward copy, next to its issue arbiter, and
-passes that pick with the data entry of the issued write. Before the split
+No path runs through both of them combinationally. The data buffer passes
+its W valid flag and a forward-busy flag straight from its flops, and its
+next free entry through a priority pick over its entry flags (about 690 ps
+after the clock in its own synthesis, inside the 705 ps that the far side
+assumes). The tracking side picks the data RAM read port for a W beat or a
+forward copy next to its issue arbiter and passes that pick with the data
+entry of the issued write, which the data buffer takes through a few gates
+into its flops and the RAM address. The common port budgets therefore hold
+and the SDC has no line for these ports. Before the split
 ``kn_mem_wr`` held both at 49,591 cells (9 macros). The line and partition
 that AW and B read by index now come from two 64-entry RAM copies instead of
 64-to-1 multiplexers over the flop table, which stays for the compares.
