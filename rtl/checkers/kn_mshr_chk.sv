@@ -57,6 +57,7 @@ module kn_mshr_chk
     input logic           [  KN_MSHR_W:0] mshr_tagpipe_free_count_t3_o,
     input logic                           tagpipe_mshr_inval_done_t4_i,
     input logic           [KN_MSHR_W-1:0] tagpipe_mshr_inval_idx_t4_i,
+    input logic                           tagpipe_mshr_repair_done_t4_i,
     input logic                           mshr_tagpipe_retire_o,
     input logic           [KN_MSHR_W-1:0] mshr_tagpipe_retire_idx_o,
     input logic                           data_mshr_merge_start_i,
@@ -80,6 +81,8 @@ module kn_mshr_chk
     input logic           [NUM_ENTRIES-1:0] retire_blocked,
     input logic           [NUM_ENTRIES-1:0] repair_named,
     input logic           [NUM_ENTRIES-1:0] repair_sel,
+    input logic           [NUM_ENTRIES-1:0] hold_q,
+    input logic           [NUM_ENTRIES-1:0] hold_release,
     input kn_mshr_alloc_t [NUM_ENTRIES-1:0] record_q,
     input logic           [     CountW-1:0] count_q       [NUM_ENTRIES],
     input logic                             merge_active_q
@@ -408,5 +411,67 @@ module kn_mshr_chk
         mshr_tagpipe_repair_info_t2_o.line,
         mshr_tagpipe_repair_info_t2_o.way
     );
+
+  // Allocation of each entry, counted, and the allocation that each repair
+  // record in T3 and T4 was read from
+  typedef struct packed {
+    logic                 valid;
+    logic [KN_MSHR_W-1:0] idx;
+    logic [7:0]           alloc;
+  } repair_rec_t;
+
+  logic [7:0] alloc_count_q[NUM_ENTRIES];
+  logic [KN_MSHR_W-1:0] repair_sel_idx;
+  repair_rec_t repair_rec_t3_q;
+  repair_rec_t repair_rec_t4_q;
+
+  always_comb begin
+    repair_sel_idx = '0;
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (repair_sel[i]) begin
+        repair_sel_idx = KN_MSHR_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      repair_rec_t3_q <= '0;
+      repair_rec_t4_q <= '0;
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        alloc_count_q[i] <= '0;
+      end
+    end else begin
+      repair_rec_t3_q <= '{
+          valid: mshr_tagpipe_repair_t2_o,
+          idx: repair_sel_idx,
+          alloc: alloc_count_q[repair_sel_idx]
+      };
+      repair_rec_t4_q <= repair_rec_t3_q;
+      if (tagpipe_mshr_alloc_t4_i) begin
+        alloc_count_q[mshr_tagpipe_alloc_idx_t4_o] <=
+            alloc_count_q[mshr_tagpipe_alloc_idx_t4_o] + 1'b1;
+      end
+    end
+  end
+
+  // A hold is released only by the repair write of the record read from the
+  // same allocation, and only a release or a new allocation ends a hold
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_hold
+    a_hold_release_same_allocation :
+    assert property (@(posedge clk_i) disable iff (check_off) hold_release[i] |->
+        tagpipe_mshr_repair_done_t4_i && repair_rec_t4_q.valid &&
+        repair_rec_t4_q.idx == KN_MSHR_W'(i) && repair_rec_t4_q.alloc == alloc_count_q[i] &&
+        !(tagpipe_mshr_alloc_t4_i && mshr_tagpipe_alloc_idx_t4_o == KN_MSHR_W'(i)))
+    else $error("hold of MSHR %0d released by the repair write of another allocation", i);
+
+    a_hold_ended :
+    assert property (@(posedge clk_i) disable iff (check_off) hold_q[i] |=> hold_q[i] || $past(
+        hold_release[i]
+    ) || $past(
+        tagpipe_mshr_alloc_t4_i && mshr_tagpipe_alloc_idx_t4_o == KN_MSHR_W'(i)
+    ))
+    else $error("hold of MSHR %0d ended without its repair write", i);
+  end
 
 endmodule

@@ -19,6 +19,7 @@ bind kn_mshr kn_mshr_chk #(
     .mshr_tagpipe_free_count_t3_o  (mshr_tagpipe_free_count_t3_o),
     .tagpipe_mshr_inval_done_t4_i  (tagpipe_mshr_inval_done_t4_i),
     .tagpipe_mshr_inval_idx_t4_i   (tagpipe_mshr_inval_idx_t4_i),
+    .tagpipe_mshr_repair_done_t4_i (tagpipe_mshr_repair_done_t4_i),
     .mshr_tagpipe_retire_o         (mshr_tagpipe_retire_o),
     .mshr_tagpipe_retire_idx_o     (mshr_tagpipe_retire_idx_o),
     .data_mshr_merge_start_i       (data_mshr_merge_start_i),
@@ -40,6 +41,8 @@ bind kn_mshr kn_mshr_chk #(
     .retire_blocked                (retire_blocked),
     .repair_named                  (repair_named),
     .repair_sel                    (repair_sel),
+    .hold_q                        (hold_q),
+    .hold_release                  (hold_release),
     .record_q                      (record_q),
     .count_q                       (count_q),
     .merge_active_q                (merge_active_q)

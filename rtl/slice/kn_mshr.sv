@@ -300,6 +300,11 @@ module kn_mshr
   // also be replayed before its write. The record's entry is followed to T4,
   // where the write of its rebuilt way releases it. A lookup in this very
   // cycle blocks retirement at once, since the pass is already under way.
+  // Another pass can release the entry while a record is still in T3, so the
+  // entry may retire and be allocated again before that record's write. The
+  // record is dropped when its entry is allocated in T3 or T4, which ties
+  // every release to the allocation that the record was read from.
+  logic [NUM_ENTRIES-1:0] alloc_onehot;
   logic [NUM_ENTRIES-1:0] repair_named;
   logic [NUM_ENTRIES-1:0] repair_sel_t3_q;
   logic [NUM_ENTRIES-1:0] repair_sel_t4_q;
@@ -310,8 +315,9 @@ module kn_mshr
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
+      alloc_onehot[i]   = tagpipe_mshr_alloc_t4_i && alloc_idx == entry_idx_t'(i);
       repair_named[i]   = set_hit_q[i] && tagpipe_mshr_repair_ways_t2_i[record_q[i].way];
-      hold_release[i]   = tagpipe_mshr_repair_done_t4_i && repair_sel_t4_q[i];
+      hold_release[i]   = tagpipe_mshr_repair_done_t4_i && repair_sel_t4_q[i] && !alloc_onehot[i];
       retire_blocked[i] = repair_named[i] || (hold_q[i] && !hold_release[i]);
     end
   end
@@ -322,7 +328,7 @@ module kn_mshr
       repair_sel_t4_q <= '0;
     end else begin
       repair_sel_t3_q <= repair_sel;
-      repair_sel_t4_q <= repair_sel_t3_q;
+      repair_sel_t4_q <= repair_sel_t3_q & ~alloc_onehot;
     end
   end
 

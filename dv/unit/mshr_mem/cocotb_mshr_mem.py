@@ -379,3 +379,59 @@ async def test_repair_hold(dut):
     retired = [c for c, i in env.retire_log if i == idx]
     assert retired and retired[-1] >= released + 2, f"retired at {retired}, write reported after {released}"
     env.check_memory()
+
+
+@cocotb.test()
+async def test_repair_hold_reallocated(dut):
+    """Two lookups of a set name the way of a held entry in consecutive
+    cycles. The write of the first releases the entry, which retires while
+    the second record is in T3, and the second op is a miss of another line
+    of the set that allocates the same entry in its T4. The write of the
+    second record must not act on the new allocation."""
+    sets = 2048
+    env = Env(dut, seed=SEEDS["test_repair_hold_reallocated"], rd_latency=40, num_lines=sets + 1)
+    await env.start()
+    env.repair_force = 0
+    env.repair_write = False
+    line, other = env.lines[0], env.lines[sets]
+    rd = env.read(line)
+    for _ in range(30):
+        await RisingEdge(dut.clk)
+        if env.mshr:
+            break
+    assert env.mshr, "the read did not allocate"
+    idx = next(iter(env.mshr))
+
+    # Held by a lookup whose write is lost, then filled and ready to retire
+    await cycles(env, 2)
+    env.repair_force = 0xFFFF
+    await RisingEdge(dut.clk)
+    env.repair_force = 0
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if rd.answer is not None:
+            break
+    assert rd.answer is not None and rd.answer[0] == 0, "the read was not answered by its fill"
+    await cycles(env, 20)
+    assert idx in env.mshr, "the held entry retired"
+
+    # A hit on the held line and a miss of the set, back to back, both naming every way
+    env.repair_force = None
+    env.repair_write = True
+    first = Op("read", line)
+    second = Op("read", other)
+    first.repair_ways = 0xFFFF
+    second.repair_ways = 0xFFFF
+    env.issue(first)
+    env.issue(second)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+        if second.decision is not None and second.decision[0] == "alloc" and second.decision[1] is not None:
+            break
+    assert second.decision[0] == "alloc" and second.decision[1] == idx, \
+        f"the miss did not take entry {idx} again: {second.decision}"
+    retired = [c for c, i in env.retire_log if i == idx]
+    assert retired and env.alloc_log[idx][-1] - retired[-1] <= 1, \
+        f"entry {idx} retired at {retired} and was allocated at {env.alloc_log[idx]}, not inside the window"
+    await env.drain()
+    env.check_memory()

@@ -118,6 +118,8 @@ class Op:
         self.answer = None
         self.t2 = None
         self.decision = None
+        # Uncorrectable ways that the tag pipe names in this op's T2 lookup
+        self.repair_ways = None
 
 
 class Env:
@@ -305,6 +307,8 @@ class Env:
         named = self.repair_rng.getrandbits(16) if self.repair_rng.random() < 0.5 else 0
         if self.repair_force is not None:
             self.dut.t2_repair_ways.value = self.repair_force
+        elif self.pipe[2] is not None and self.pipe[2].repair_ways is not None:
+            self.dut.t2_repair_ways.value = self.pipe[2].repair_ways
         else:
             self.dut.t2_repair_ways.value = named if self.pipe[2] is not None else 0
         self.dut.t4_repair_done.value = self.repair_t3 if self.repair_write else 0

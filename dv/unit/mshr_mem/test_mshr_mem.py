@@ -18,6 +18,7 @@ SCENARIOS = [
     "test_reuse_period",
     "test_byte_counters",
     "test_repair_hold",
+    "test_repair_hold_reallocated",
 ]
 
 
