@@ -33,6 +33,9 @@ rtl/slice/kn_tp_commit.sv
 rtl/slice/kn_tp_errors.sv
 rtl/slice/kn_tagpipe.sv
 rtl/slice/kn_mshr_pkg.sv
+rtl/slice/kn_mshr_cam.sv
+rtl/slice/kn_mshr_issue.sv
+rtl/slice/kn_mshr_list.sv
 rtl/slice/kn_mshr.sv
 rtl/slice/kn_mem_stat.sv
 rtl/slice/kn_mem_wr.sv

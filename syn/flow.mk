@@ -31,10 +31,9 @@ port_bits = awk -v top=$(1) '$$1 == "module" { split($$2, name, "("); inside = (
 
 # Blocks of the layout build, laid out one by one from the same configuration
 # and SDC. A unit under the cell limit is one block. A unit over it is laid
-# out as its clocked parts, and kn_mshr stays whole until it is under the
-# limit. The modules of each block and the logic that no block holds yet are
-# listed in Synthesis and layout, section "Layout blocks".
-LAYOUT_UNITS := kn_csr kn_maint kn_ingress kn_mshr \
+# out as its clocked parts. The modules of each block and the logic that no
+# block holds yet are listed in Synthesis and layout, section "Layout blocks".
+LAYOUT_UNITS := kn_csr kn_maint kn_ingress kn_mshr_cam kn_mshr_issue kn_mshr_list \
   kn_tp_array kn_tp_commit kn_tp_errors kn_replay_q kn_atomic kn_repl \
   kn_mem_wr kn_mem_stat \
   kn_data_bank kn_data_issue kn_data_port kn_data_read kn_data_rsp kn_fill_merge \

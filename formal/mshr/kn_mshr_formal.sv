@@ -601,7 +601,7 @@ module kn_mshr_formal
       cover (u_mem.fwd_take);
       cover (b_fire && u_mem.u_wr.trk_waits_q != '0);
       cover (inval_done);
-      cover (closing && u_mshr.count_q[u_mshr.merge_idx_q] >= 4'd2);
+      cover (closing && u_mshr.u_list.count_q[u_mshr.u_list.merge_idx_q] >= 4'd2);
       cover (closed_q == 3'd2);
       cover (retire && retire_idx == KN_MSHR_W'(NUM - 1));
     end
@@ -652,13 +652,18 @@ module kn_mshr_formal
   logic [NUM-1:0] in_done;
   logic [NUM-1:0] in_inval;
   logic [NUM-1:0] open_list;
+  entry_t lowest_free;
 
   always_comb begin
     for (int i = 0; i < NUM; i++) begin
-      st[i]  = 4'(u_mshr.state_q[i]);
-      rec[i] = u_mshr.record_q[i];
+      st[i]  = 4'(u_mshr.u_issue.state_q[i]);
+      rec[i] = u_mshr.u_cam.record_q[i];
     end
-    mv = u_mshr.valid_q;
+    mv = u_mshr.u_cam.valid_q;
+    lowest_free = '0;
+    for (int i = NUM - 1; i >= 0; i--) begin
+      if (!mv[i]) lowest_free = entry_t'(i);
+    end
     tv = u_mem.u_wr.trk_valid_q;
     for (int t = 0; t < TRK_DEPTH; t++) begin
       tl[t] = u_mem.u_wr.trk_line_q[t];
@@ -672,19 +677,19 @@ module kn_mshr_formal
       ar_slot[k] = u_mem.u_ar_fifo.storage_q[ar_rd^1'(k)];
       aw_slot[k] = u_mem.u_wr.u_aw_fifo.storage_q[aw_rd^1'(k)];
     end
-    done_count = u_mshr.u_done_fifo.count_q;
-    done_rd = u_mshr.u_done_fifo.read_index_q;
+    done_count = u_mshr.u_list.u_done_fifo.count_q;
+    done_rd = u_mshr.u_list.u_done_fifo.read_index_q;
     in_done = '0;
     for (int k = 0; k < 4; k++) begin
-      done_slot[k] = u_mshr.u_done_fifo.storage_q[done_rd+2'(k)];
+      done_slot[k] = u_mshr.u_list.u_done_fifo.storage_q[done_rd+2'(k)][EntryW-1:0];
       if (3'(k) < done_count) in_done[done_slot[k]] = 1'b1;
     end
     for (int i = 0; i < NUM; i++) begin
       open_list[i] = mv[i] && (st[i] == StIssue || st[i] == StReq || st[i] == StPark ||
-          st[i] == StMem || (st[i] == StMerge && walking_q && u_mshr.merge_idx_q == entry_t'(i)));
+          st[i] == StMem || (st[i] == StMerge && walking_q && u_mshr.u_list.merge_idx_q == entry_t'(i)));
     end
     in_inval = '0;
-    if (u_mshr.inval_valid_q) in_inval[u_mshr.inval_idx_q] = 1'b1;
+    if (u_mshr.u_issue.inval_valid_q) in_inval[u_mshr.u_issue.inval_idx_q] = 1'b1;
     for (int k = 0; k < INVAL_COMMIT_MAX; k++) begin
       if (inval_commit_q[k]) in_inval[inval_commit_idx_q[k][EntryW-1:0]] = 1'b1;
     end
@@ -706,7 +711,7 @@ module kn_mshr_formal
       for (int i = 0; i < NUM; i++) post_q[i] <= '0;
     end else begin
       for (int i = 0; i < NUM; i++) begin
-        if (merge_done && u_mshr.done_idx == entry_t'(i)) begin
+        if (merge_done && u_mshr.u_list.done_idx_o == entry_t'(i)) begin
           post_q[i] <= PostW'(1);
         end else if (retire && retire_idx[EntryW-1:0] == entry_t'(i)) begin
           post_q[i] <= '0;
@@ -724,12 +729,12 @@ module kn_mshr_formal
   always_comb begin
     for (int i = 0; i < NUM; i++) begin
       int unsigned hold;
-      walk_of[i] = walking_q && u_mshr.merge_idx_q == entry_t'(i);
-      hold = (u_mshr.hit_t3_q.valid && u_mshr.hit_t3_q.idx == entry_t'(i)) ? 2 :
-          (u_mshr.hit_t4_q.valid && u_mshr.hit_t4_q.idx == entry_t'(i)) ? 1 : 0;
+      walk_of[i] = walking_q && u_mshr.u_list.merge_idx_q == entry_t'(i);
+      hold = (u_mshr.u_list.hit_t3_q.valid && u_mshr.u_list.hit_t3_q.idx == entry_t'(i)) ? 2 :
+          (u_mshr.u_list.hit_t4_q.valid && u_mshr.u_list.hit_t4_q.idx == entry_t'(i)) ? 1 : 0;
       left[i] = POST_MAX - 32'(post_q[i]);
       if (walk_of[i]) begin
-        left[i] = hold + (KN_SEC_MAX - 32'(u_mshr.merge_pos_q)) * (POP_WAIT_MAX + 1)
+        left[i] = hold + (KN_SEC_MAX - 32'(u_mshr.u_list.merge_pos_q)) * (POP_WAIT_MAX + 1)
             - 32'(pop_wait_q) + CLOSED_MAX + POST_MAX;
       end
       for (int k = 0; k < 4; k++) begin
@@ -747,22 +752,22 @@ module kn_mshr_formal
       assert (32'(bank_wait_q) <= BANK_WAIT_MAX);
       if (closed_q == '0) assert (bank_wait_q == '0);
       assert (32'(inval_age_q) <= INVAL_ACCEPT_MAX);
-      if (!u_mshr.inval_valid_q) assert (inval_age_q == '0);
-      if (u_mshr.alloc_d1_q.valid) begin
-        assert (st[u_mshr.alloc_d1_q.idx] == StIssue || st[u_mshr.alloc_d1_q.idx] == StReq);
+      if (!u_mshr.u_issue.inval_valid_q) assert (inval_age_q == '0);
+      if (u_mshr.u_list.alloc_d1_q.valid) begin
+        assert (st[u_mshr.u_list.alloc_d1_q.idx] == StIssue || st[u_mshr.u_list.alloc_d1_q.idx] == StReq);
       end
-      if (u_mshr.alloc_d2_q.valid) begin
-        assert (st[u_mshr.alloc_d2_q.idx] >= StIssue && st[u_mshr.alloc_d2_q.idx] <= StMem);
+      if (u_mshr.u_list.alloc_d2_q.valid) begin
+        assert (st[u_mshr.u_list.alloc_d2_q.idx] >= StIssue && st[u_mshr.u_list.alloc_d2_q.idx] <= StMem);
       end
-      if (u_mshr.hit_t3_q.valid && walk_of[u_mshr.hit_t3_q.idx]) begin
-        assert (u_mshr.merge_pos_q == '0);
+      if (u_mshr.u_list.hit_t3_q.valid && walk_of[u_mshr.u_list.hit_t3_q.idx]) begin
+        assert (u_mshr.u_list.merge_pos_q == '0);
       end
-      if (u_mshr.retire_q) begin
-        assert (!mv[u_mshr.retire_idx_q] && filled_q[u_mshr.retire_idx_q]);
+      if (u_mshr.u_cam.retire_q) begin
+        assert (!mv[u_mshr.u_cam.retire_idx_q] && filled_q[u_mshr.u_cam.retire_idx_q]);
       end
       for (int i = 0; i < NUM; i++) begin
         assert (filled_q[i] == ((mv[i] && st[i] >= StMerge) ||
-            (u_mshr.retire_q && u_mshr.retire_idx_q == entry_t'(i))));
+            (u_mshr.u_cam.retire_q && u_mshr.u_cam.retire_idx_q == entry_t'(i))));
         if (!filled_q[i]) assert (age_q[i] == '0 && post_q[i] == '0);
         if (walk_of[i] || in_done[i]) assert (post_q[i] == '0);
         if (filled_q[i] && !walk_of[i] && !in_done[i]) begin
@@ -772,7 +777,7 @@ module kn_mshr_formal
           assert (32'(post_q[i]) + 1 + INVAL_ACCEPT_MAX + INVAL_COMMIT_MAX + 1 + RETIRE_WAIT_MAX
               <= POST_MAX);
         end
-        if (u_mshr.inval_valid_q && u_mshr.inval_idx_q == entry_t'(i)) begin
+        if (u_mshr.u_issue.inval_valid_q && u_mshr.u_issue.inval_idx_q == entry_t'(i)) begin
           assert (32'(post_q[i]) + (INVAL_ACCEPT_MAX - 32'(inval_age_q)) + INVAL_COMMIT_MAX + 1
               + RETIRE_WAIT_MAX <= POST_MAX);
         end
@@ -792,11 +797,18 @@ module kn_mshr_formal
     if (rst_n) begin
       // Entry table. The harness names no uncorrectable way, so no entry is
       // ever held for a tag repair.
-      assert (u_mshr.hold_q == '0);
-      assert (32'(u_mshr.free_count_q) + 32'($countones(mv)) == NUM);
+      assert (u_mshr.u_cam.hold_q == '0);
+      assert (32'(u_mshr.u_cam.free_count_q) + 32'($countones(mv)) == NUM);
+      assert (u_mshr.u_cam.alloc_idx_q == lowest_free);
       for (int i = 0; i < NUM; i++) begin
         assert (st[i] <= StRetire && st[i] != StFilled);
-        assert (mv[i] == (st[i] != StFree));
+        // A retired entry leaves the retire state when the retire port
+        // names it, a cycle after the pick
+        if (u_mshr.u_cam.retire_q && u_mshr.u_cam.retire_idx_q == entry_t'(i)) begin
+          assert (!mv[i] && st[i] == StRetire);
+        end else begin
+          assert (mv[i] == (st[i] != StFree));
+        end
         for (int j = i + 1; j < NUM; j++) begin
           if (mv[i] && mv[j]) assert (rec[i].line != rec[j].line);
         end
@@ -807,31 +819,31 @@ module kn_mshr_formal
       end
 
       // Fill merge: the walk, the closed lists, the invalidation
-      assert (walking_q == u_mshr.merge_active_q);
+      assert (walking_q == u_mshr.u_list.merge_active_q);
       assert (done_count == closed_q && done_count <= 3'd4);
       assert (32'(closed_q) + 32'(walking_q) <= FILL_SLOTS);
-      assert (u_mshr.u_done_fifo.write_index_q == done_rd + done_count[1:0]);
+      assert (u_mshr.u_list.u_done_fifo.write_index_q == done_rd + done_count[1:0]);
       for (int k = 0; k < 4; k++) begin
         if (3'(k) < done_count) begin
           assert (st[done_slot[k]] == StMerge);
-          assert (!(walking_q && u_mshr.merge_idx_q == done_slot[k]));
+          assert (!(walking_q && u_mshr.u_list.merge_idx_q == done_slot[k]));
           for (int j = k + 1; j < 4; j++) begin
             if (3'(j) < done_count) assert (done_slot[j] != done_slot[k]);
           end
         end
       end
       if (walking_q) begin
-        assert (st[u_mshr.merge_idx_q] == StMerge);
-        assert (u_mshr.merge_fetched_q);
-        assert (u_mshr.merge_pos_q < u_mshr.count_q[u_mshr.merge_idx_q]);
+        assert (st[u_mshr.u_list.merge_idx_q] == StMerge);
+        assert (u_mshr.u_list.merge_fetched_q);
+        assert (u_mshr.u_list.merge_pos_q < u_mshr.u_list.count_q[u_mshr.u_list.merge_idx_q]);
       end
-      if (u_mshr.inval_valid_q) assert (st[u_mshr.inval_idx_q] == StInvalWait);
+      if (u_mshr.u_issue.inval_valid_q) assert (st[u_mshr.u_issue.inval_idx_q] == StInvalWait);
       for (int k = 0; k < INVAL_COMMIT_MAX; k++) begin
         if (inval_commit_q[k]) begin
           assert (32'(inval_commit_idx_q[k]) < NUM);
           assert (st[inval_commit_idx_q[k][EntryW-1:0]] == StInvalWait);
-          assert (!(u_mshr.inval_valid_q &&
-              u_mshr.inval_idx_q == inval_commit_idx_q[k][EntryW-1:0]));
+          assert (!(u_mshr.u_issue.inval_valid_q &&
+              u_mshr.u_issue.inval_idx_q == inval_commit_idx_q[k][EntryW-1:0]));
           for (int j = k + 1; j < INVAL_COMMIT_MAX; j++) begin
             if (inval_commit_q[j]) assert (inval_commit_idx_q[j] != inval_commit_idx_q[k]);
           end
@@ -839,30 +851,30 @@ module kn_mshr_formal
       end
       for (int i = 0; i < NUM; i++) begin
         if (st[i] == StMerge) begin
-          assert (in_done[i] || (walking_q && u_mshr.merge_idx_q == entry_t'(i)));
+          assert (in_done[i] || (walking_q && u_mshr.u_list.merge_idx_q == entry_t'(i)));
         end
         assert (in_inval[i] == (st[i] == StInvalWait));
-        if (mv[i]) assert (u_mshr.count_q[i] >= 4'd1 && u_mshr.count_q[i] <= 4'(KN_SEC_MAX));
+        if (mv[i]) assert (u_mshr.u_list.count_q[i] >= 4'd1 && u_mshr.u_list.count_q[i] <= 4'(KN_SEC_MAX));
       end
 
       // Ops that may still append hold their list open
-      assert (u_mshr.hit_t3_q.valid == (t3_q.hit && !t3_q.merging && !t3_q.full));
-      assert (u_mshr.hit_t3_q.idx == t3_q.idx);
-      assert (u_mshr.alloc_d1_q.valid == t5_q.alloc);
-      if (t5_q.alloc) assert (u_mshr.alloc_d1_q.idx == t5_q.idx);
-      if (u_mshr.hit_t3_q.valid) assert (open_list[u_mshr.hit_t3_q.idx]);
-      if (u_mshr.hit_t4_q.valid) assert (open_list[u_mshr.hit_t4_q.idx]);
-      if (u_mshr.alloc_d1_q.valid) assert (open_list[u_mshr.alloc_d1_q.idx]);
-      if (u_mshr.alloc_d2_q.valid) assert (open_list[u_mshr.alloc_d2_q.idx]);
+      assert (u_mshr.u_list.hit_t3_q.valid == (t3_q.hit && !t3_q.merging && !t3_q.full));
+      assert (u_mshr.u_list.hit_t3_q.idx == t3_q.idx);
+      assert (u_mshr.u_list.alloc_d1_q.valid == t5_q.alloc);
+      if (t5_q.alloc) assert (u_mshr.u_list.alloc_d1_q.idx == t5_q.idx);
+      if (u_mshr.u_list.hit_t3_q.valid) assert (open_list[u_mshr.u_list.hit_t3_q.idx]);
+      if (u_mshr.u_list.hit_t4_q.valid) assert (open_list[u_mshr.u_list.hit_t4_q.idx]);
+      if (u_mshr.u_list.alloc_d1_q.valid) assert (open_list[u_mshr.u_list.alloc_d1_q.idx]);
+      if (u_mshr.u_list.alloc_d2_q.valid) assert (open_list[u_mshr.u_list.alloc_d2_q.idx]);
       if (t4_q.append) begin
         assert (open_list[t4_q.idx]);
-        assert (u_mshr.count_q[t4_q.idx] < 4'(KN_SEC_MAX));
-        assert ((u_mshr.hit_t4_q.valid && u_mshr.hit_t4_q.idx == t4_q.idx) ||
-            (u_mshr.alloc_d1_q.valid && u_mshr.alloc_d1_q.idx == t4_q.idx) ||
-            (u_mshr.alloc_d2_q.valid && u_mshr.alloc_d2_q.idx == t4_q.idx));
+        assert (u_mshr.u_list.count_q[t4_q.idx] < 4'(KN_SEC_MAX));
+        assert ((u_mshr.u_list.hit_t4_q.valid && u_mshr.u_list.hit_t4_q.idx == t4_q.idx) ||
+            (u_mshr.u_list.alloc_d1_q.valid && u_mshr.u_list.alloc_d1_q.idx == t4_q.idx) ||
+            (u_mshr.u_list.alloc_d2_q.valid && u_mshr.u_list.alloc_d2_q.idx == t4_q.idx));
       end
       if (t3_q.hit && !t3_q.merging && !t3_q.full &&
-          u_mshr.count_q[t3_q.idx] == 4'(KN_SEC_MAX)) begin
+          u_mshr.u_list.count_q[t3_q.idx] == 4'(KN_SEC_MAX)) begin
         assert (t5_q.append && t5_q.idx == t3_q.idx);
       end
 
@@ -889,23 +901,23 @@ module kn_mshr_formal
       end
 
       // Request register
-      if (u_mshr.req_valid_q) begin
-        assert (32'(u_mshr.mshr_mem_req_o.idx) < NUM);
-        assert (st[u_mshr.req_idx] == StReq);
-        assert (u_mshr.mshr_mem_req_o.line == rec[u_mshr.req_idx].line);
-        assert (u_mshr.mshr_mem_req_o.fwd == rec[u_mshr.req_idx].fwd);
-        assert (u_mshr.mshr_mem_req_o.fwd_idx == rec[u_mshr.req_idx].fwd_idx);
-        assert (!u_mshr.mshr_mem_req_o.own_trk);
+      if (u_mshr.u_issue.req_valid_q) begin
+        assert (32'(u_mshr.u_issue.mshr_mem_req_o.idx) < NUM);
+        assert (st[u_mshr.u_issue.req_idx] == StReq);
+        assert (u_mshr.u_issue.mshr_mem_req_o.line == rec[u_mshr.u_issue.req_idx].line);
+        assert (u_mshr.u_issue.mshr_mem_req_o.fwd == rec[u_mshr.u_issue.req_idx].fwd);
+        assert (u_mshr.u_issue.mshr_mem_req_o.fwd_idx == rec[u_mshr.u_issue.req_idx].fwd_idx);
+        assert (!u_mshr.u_issue.mshr_mem_req_o.own_trk);
       end
       for (int i = 0; i < NUM; i++) begin
-        if (st[i] == StReq) assert (u_mshr.req_valid_q && u_mshr.req_idx == entry_t'(i));
+        if (st[i] == StReq) assert (u_mshr.u_issue.req_valid_q && u_mshr.u_issue.req_idx == entry_t'(i));
       end
 
       // The request copy of the record holds what the request reads
       for (int i = 0; i < NUM; i++) begin
         if (mv[i]) begin
           kn_mshr_alloc_t copy;
-          copy = u_mshr.g_record_copy[1].u_record_ram.array_q[i];
+          copy = u_mshr.u_issue.g_record_copy[0].u_record_ram.array_q[i];
           assert (copy.line == rec[i].line && copy.part == rec[i].part);
           assert (copy.fwd == rec[i].fwd && copy.fwd_idx == rec[i].fwd_idx);
           assert (copy.wr_reserved == rec[i].wr_reserved && copy.wr_trk_idx == rec[i].wr_trk_idx);
@@ -944,9 +956,9 @@ module kn_mshr_formal
         assert (st[u_mem.u_wr.fwd_fill_o.mshr[EntryW-1:0]] == StMem);
         assert (rec[u_mem.u_wr.fwd_fill_o.mshr[EntryW-1:0]].fwd);
       end
-      if (u_mshr.req_valid_q && u_mshr.mshr_mem_req_o.fwd) begin
-        assert (!(u_mem.u_wr.fwd_inflight_q && u_mem.u_wr.fwd_inflight_mshr_q == u_mshr.mshr_mem_req_o.idx));
-        assert (!(u_mem.u_wr.fwd_valid_q && u_mem.u_wr.fwd_fill_o.mshr == u_mshr.mshr_mem_req_o.idx));
+      if (u_mshr.u_issue.req_valid_q && u_mshr.u_issue.mshr_mem_req_o.fwd) begin
+        assert (!(u_mem.u_wr.fwd_inflight_q && u_mem.u_wr.fwd_inflight_mshr_q == u_mshr.u_issue.mshr_mem_req_o.idx));
+        assert (!(u_mem.u_wr.fwd_valid_q && u_mem.u_wr.fwd_fill_o.mshr == u_mshr.u_issue.mshr_mem_req_o.idx));
       end
       for (int m = 0; m < NUM; m++) begin
         if (st[m] == StMem && rec[m].fwd) begin

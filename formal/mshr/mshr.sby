@@ -28,10 +28,10 @@ retire: smtbmc --induction yices
 cover: smtbmc yices
 
 [script]
-line: read_slang -D KN_LINE kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
-order: read_slang -D KN_ORDER -D KN_INVARIANTS kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
-retire: read_slang -D KN_RETIRE -D KN_INVARIANTS kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
-cover: read_slang -D KN_COVER kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
+line: read_slang -D KN_LINE kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr_cam.sv kn_mshr_issue.sv kn_mshr_list.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
+order: read_slang -D KN_ORDER -D KN_INVARIANTS kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr_cam.sv kn_mshr_issue.sv kn_mshr_list.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
+retire: read_slang -D KN_RETIRE -D KN_INVARIANTS kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr_cam.sv kn_mshr_issue.sv kn_mshr_list.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
+cover: read_slang -D KN_COVER kn_pkg.sv kn_fifo.sv kn_rr_arb.sv kn_ram_1r1w.sv kn_mshr_pkg.sv kn_mshr_cam.sv kn_mshr_issue.sv kn_mshr_list.sv kn_mshr.sv kn_mem_stat.sv kn_mem_wr.sv kn_mem.sv kn_mshr_formal.sv --top kn_mshr_formal
 prep -top kn_mshr_formal
 memory_map
 opt_clean
@@ -42,6 +42,9 @@ opt_clean
 ../../rtl/common/kn_rr_arb.sv
 ../../rtl/common/kn_ram_1r1w.sv
 ../../rtl/slice/kn_mshr_pkg.sv
+../../rtl/slice/kn_mshr_cam.sv
+../../rtl/slice/kn_mshr_issue.sv
+../../rtl/slice/kn_mshr_list.sv
 ../../rtl/slice/kn_mshr.sv
 ../../rtl/slice/kn_mem_stat.sv
 ../../rtl/slice/kn_mem_wr.sv

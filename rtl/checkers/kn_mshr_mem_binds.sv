@@ -37,15 +37,15 @@ bind kn_mshr kn_mshr_chk #(
     .mshr_mem_req_valid_o          (mshr_mem_req_valid_o),
     .mem_mshr_req_ready_i          (mem_mshr_req_ready_i),
     .mem_mshr_req_blocked_i        (mem_mshr_req_blocked_i),
-    .valid_q                       (valid_q),
-    .retire_blocked                (retire_blocked),
-    .repair_named                  (repair_named),
-    .repair_sel                    (repair_sel),
-    .hold_q                        (hold_q),
-    .hold_release                  (hold_release),
-    .record_q                      (record_q),
-    .count_q                       (count_q),
-    .merge_active_q                (merge_active_q)
+    .valid_q                       (u_cam.valid_q),
+    .retire_blocked                (u_cam.retire_blocked),
+    .repair_named                  (u_cam.repair_named),
+    .repair_sel                    (u_cam.repair_sel),
+    .hold_q                        (u_cam.hold_q),
+    .hold_release                  (u_cam.hold_release),
+    .record_q                      (u_cam.record_q),
+    .count_q                       (u_list.count_q),
+    .merge_active_q                (u_list.merge_active_q)
 );
 
 bind kn_mem kn_mem_chk #(

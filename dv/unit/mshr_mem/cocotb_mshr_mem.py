@@ -360,7 +360,7 @@ async def test_repair_hold(dut):
     await RisingEdge(dut.clk)
     env.repair_force = 0
     await cycles(env, 4)
-    assert int(dut.u_mshr.hold_q.value) >> idx & 1, "the named entry is not held"
+    assert int(dut.u_mshr.u_cam.hold_q.value) >> idx & 1, "the named entry is not held"
     for _ in range(200):
         await RisingEdge(dut.clk)
         if rd.answer is not None:

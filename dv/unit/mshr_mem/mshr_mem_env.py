@@ -256,7 +256,7 @@ class Env:
                     and all(v is None for v in self.pipe.values())):
                 return
         for idx, entry in self.mshr.items():
-            state = int(self.dut.u_mshr.state_q[idx].value)
+            state = int(self.dut.u_mshr.u_issue.state_q[idx].value)
             self.dut._log.error("MSHR %d line %#x state %d model %s", idx, entry["line"], state,
                                 {k: v for k, v in entry.items() if k != "ops"})
         for op in self.outstanding.values():
