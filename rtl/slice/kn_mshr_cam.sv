@@ -202,16 +202,30 @@ module kn_mshr_cam
   assign repair_ways = tagpipe_mshr_repair_ways_t2_i & pending_ways_q;
   assign repair_any  = repair_ways != '0;
 
-  // The entry is chosen by a compare with the encoded way, which is
-  // shallower than a one-hot way selected by every entry's own way field
+  // The entry is chosen by a compare with the encoded way. The encoder is
+  // written as two levels of four, because the priority chain that a loop
+  // gives was mapped as a ripple of ten gates on this path.
+  // Lowest set bit of four, from the three below the top one, which is the
+  // lowest only when they are all clear
+  function automatic logic [1:0] lowest_of_four(logic [2:0] bits);
+    return {!bits[0] && !bits[1], !bits[0] && (bits[1] || !bits[2])};
+  endfunction
+
+  logic [KN_WAYS/4-2:0] repair_group_any;
+  logic [KN_WAYS/4-1:0][1:0] repair_group_low;
+  logic [1:0] repair_group;
+
   always_comb begin
-    repair_way = '0;
-    for (int w = KN_WAYS - 1; w >= 0; w--) begin
-      if (repair_ways[w]) begin
-        repair_way = KN_WAY_W'(w);
-      end
+    for (int g = 0; g < KN_WAYS / 4; g++) begin
+      repair_group_low[g] = lowest_of_four(repair_ways[4*g+:3]);
+    end
+    for (int g = 0; g < KN_WAYS / 4 - 1; g++) begin
+      repair_group_any[g] = repair_ways[4*g+:4] != '0;
     end
   end
+
+  assign repair_group = lowest_of_four(repair_group_any);
+  assign repair_way   = {repair_group, repair_group_low[repair_group]};
 
   always_comb begin
     repair_tag   = '0;
