@@ -797,7 +797,7 @@ module kn_mshr_formal
     if (rst_n) begin
       // Entry table. The harness names no uncorrectable way, so no entry is
       // ever held for a tag repair.
-      assert (u_mshr.u_cam.hold_q == '0);
+      assert (u_mshr.u_cam.hold_q == '0 && u_mshr.u_cam.named_t3_q == '0);
       assert (32'(u_mshr.u_cam.free_count_q) + 32'($countones(mv)) == NUM);
       assert (u_mshr.u_cam.alloc_idx_q == lowest_free);
       for (int i = 0; i < NUM; i++) begin

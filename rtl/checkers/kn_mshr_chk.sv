@@ -79,7 +79,6 @@ module kn_mshr_chk
     // Internal state
     input logic           [NUM_ENTRIES-1:0] valid_q,
     input logic           [NUM_ENTRIES-1:0] retire_blocked,
-    input logic           [NUM_ENTRIES-1:0] repair_named,
     input logic           [NUM_ENTRIES-1:0] repair_sel,
     input logic           [NUM_ENTRIES-1:0] hold_q,
     input logic           [NUM_ENTRIES-1:0] hold_release,
@@ -378,6 +377,17 @@ module kn_mshr_chk
     $error(
         "repair of way %0d, named pending ways %h", mshr_tagpipe_repair_info_t2_o.way, repair_wanted
     );
+
+  // Entries of the T2 set whose way is named
+  logic [NUM_ENTRIES-1:0] repair_named;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      repair_named[i] = valid_q[i] && !record_q[i].no_alloc
+          && (record_q[i].line[SET_W-1:0] == tagpipe_mshr_line_t2_i[SET_W-1:0])
+          && tagpipe_mshr_repair_ways_t2_i[record_q[i].way];
+    end
+  end
 
   // Every entry of a named way is held, the record's entry among them
   a_repair_named_held :

@@ -39,7 +39,6 @@ bind kn_mshr kn_mshr_chk #(
     .mem_mshr_req_blocked_i        (mem_mshr_req_blocked_i),
     .valid_q                       (u_cam.valid_q),
     .retire_blocked                (u_cam.retire_blocked),
-    .repair_named                  (u_cam.repair_named),
     .repair_sel                    (u_cam.repair_sel),
     .hold_q                        (u_cam.hold_q),
     .hold_release                  (u_cam.hold_release),

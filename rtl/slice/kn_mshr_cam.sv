@@ -249,42 +249,52 @@ module kn_mshr_cam
     mshr_tagpipe_repair_info_t2_o.stash = repair_stash;
   end
 
-  // Repair hold. Every entry whose way this lookup names is held, the one
+  // Repair hold. Every entry whose way a lookup names is held, the one
   // rebuilt now as well as those left for a later pass, because a pass can
   // also be replayed before its write. The record's entry is followed to T4,
-  // where the write of its rebuilt way releases it. A lookup in this very
-  // cycle blocks retirement at once, since the pass is already under way.
-  // Another pass can release the entry while a record is still in T3, so the
-  // entry may retire and be allocated again before that record's write. The
-  // record is dropped when its entry is allocated in T3 or T4, which ties
-  // every release to the allocation that the record was read from.
-  logic [NUM_ENTRIES-1:0] repair_named;
+  // where the write of its rebuilt way releases it. The named ways are
+  // registered and matched against the entries in T3, which keeps the
+  // entries' way selects off the named-way input, and while the lookup is in
+  // T2 every entry of its set is kept from retiring if it names any pending
+  // way. An entry therefore stays allocated while a record of it is in T3 or
+  // T4, and a release always acts on the allocation that its record was read
+  // from, even when another pass releases the entry first.
+  logic [KN_WAYS-1:0] named_t3_q;
+  logic [NUM_ENTRIES-1:0] set_hit_t3_q;
+  logic [NUM_ENTRIES-1:0] repair_named_t3;
   logic [NUM_ENTRIES-1:0] repair_sel_t3_q;
   logic [NUM_ENTRIES-1:0] repair_sel_t4_q;
   logic [NUM_ENTRIES-1:0] hold_q;
-  logic [NUM_ENTRIES-1:0] hold_d;
+  logic [NUM_ENTRIES-1:0] hold_kept;
   logic [NUM_ENTRIES-1:0] hold_release;
   logic [NUM_ENTRIES-1:0] retire_blocked;
+  logic [NUM_ENTRIES-1:0] retire_blocked_early;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      repair_named[i] = set_hit_q[i] && tagpipe_mshr_repair_ways_t2_i[record_q[i].way];
-      hold_release[i] = tagpipe_mshr_repair_done_t4_i && repair_sel_t4_q[i] && !alloc_onehot[i];
-      retire_blocked[i] = repair_named[i] || (hold_q[i] && !hold_release[i]);
+      repair_named_t3[i] = set_hit_t3_q[i] && named_t3_q[record_q[i].way];
+      hold_release[i] = tagpipe_mshr_repair_done_t4_i && repair_sel_t4_q[i];
       // A lookup that finds the way uncorrectable again holds it anew
-      hold_d[i] = !alloc_onehot[i] && retire_blocked[i];
+      hold_kept[i] = repair_named_t3[i] || (hold_q[i] && !hold_release[i]);
+      retire_blocked[i] = (set_hit_q[i] && repair_any) || hold_kept[i];
+      // Entries that may not retire in this cycle, from flops alone
+      retire_blocked_early[i] = set_hit_q[i] || repair_named_t3[i] || hold_q[i];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      named_t3_q <= '0;
+      set_hit_t3_q <= '0;
       repair_sel_t3_q <= '0;
       repair_sel_t4_q <= '0;
       hold_q <= '0;
     end else begin
+      named_t3_q <= repair_ways;
+      set_hit_t3_q <= set_hit_q;
       repair_sel_t3_q <= repair_sel;
-      repair_sel_t4_q <= repair_sel_t3_q & ~alloc_onehot;
-      hold_q <= hold_d;
+      repair_sel_t4_q <= repair_sel_t3_q;
+      hold_q <= hold_kept;
     end
   end
 
@@ -310,10 +320,11 @@ module kn_mshr_cam
   // that entry is free for the T4 of the next cycle, so T3 may count it now.
   // Only the shallow merge term is used; other retirements show up a cycle
   // later through the registered count. An entry that is held for a repair,
-  // or whose set T2 looks up now, may not retire and is left out.
+  // named in T3, or whose set T2 looks up now, may not retire and is left
+  // out.
   assign mshr_tagpipe_free_count_t3_o = free_count_q +
-      (KN_MSHR_W + 1)'(data_mshr_merge_done_i && !data_mshr_merge_err_i && !hold_q[done_idx]
-      && !set_hit_q[done_idx]);
+      (KN_MSHR_W + 1)'(data_mshr_merge_done_i && !data_mshr_merge_err_i &&
+      !retire_blocked_early[done_idx]);
 
   always_comb begin
     retire_pick = '0;

@@ -384,10 +384,11 @@ async def test_repair_hold(dut):
 @cocotb.test()
 async def test_repair_hold_reallocated(dut):
     """Two lookups of a set name the way of a held entry in consecutive
-    cycles. The write of the first releases the entry, which retires while
-    the second record is in T3, and the second op is a miss of another line
-    of the set that allocates the same entry in its T4. The write of the
-    second record must not act on the new allocation."""
+    cycles, a hit on the held line and then a miss of another line of the
+    set. The write of the first record releases the entry while the second
+    record is in T3, and the miss would take the freed entry in its own T4.
+    The entry must stay allocated until the write of the second record, so
+    that no release ever acts on another allocation of the entry."""
     sets = 2048
     env = Env(dut, seed=SEEDS["test_repair_hold_reallocated"], rd_latency=40, num_lines=sets + 1)
     await env.start()
@@ -415,7 +416,7 @@ async def test_repair_hold_reallocated(dut):
     await cycles(env, 20)
     assert idx in env.mshr, "the held entry retired"
 
-    # A hit on the held line and a miss of the set, back to back, both naming every way
+    # The hit and the miss back to back, both naming every way
     env.repair_force = None
     env.repair_write = True
     first = Op("read", line)
@@ -424,14 +425,18 @@ async def test_repair_hold_reallocated(dut):
     second.repair_ways = 0xFFFF
     env.issue(first)
     env.issue(second)
+    second_t4 = None
     for _ in range(20):
         await RisingEdge(dut.clk)
-        if second.decision is not None and second.decision[0] == "alloc" and second.decision[1] is not None:
+        if env.pipe[4] is second:
+            second_t4 = env.cycle
             break
-    assert second.decision[0] == "alloc" and second.decision[1] == idx, \
-        f"the miss did not take entry {idx} again: {second.decision}"
-    retired = [c for c, i in env.retire_log if i == idx]
-    assert retired and env.alloc_log[idx][-1] - retired[-1] <= 1, \
-        f"entry {idx} retired at {retired} and was allocated at {env.alloc_log[idx]}, not inside the window"
+    assert second_t4 is not None, "the miss did not reach T4"
     await env.drain()
+    retired = [c for c, i in env.retire_log if i == idx]
+    # The retire port reports a pick in the cycle after it
+    assert retired and retired[0] > second_t4, \
+        f"entry {idx} retired at {retired[0] - 1}, before the write of the second record in {second_t4}"
+    assert second.decision[0] == "alloc" and second.decision[1] != idx, \
+        f"the miss took entry {idx} while a record of it was in T4"
     env.check_memory()
