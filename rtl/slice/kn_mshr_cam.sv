@@ -256,9 +256,13 @@ module kn_mshr_cam
   // registered and matched against the entries in T3, which keeps the
   // entries' way selects off the named-way input, and while the lookup is in
   // T2 every entry of its set is kept from retiring if it names any pending
-  // way. An entry therefore stays allocated while a record of it is in T3 or
-  // T4, and a release always acts on the allocation that its record was read
-  // from, even when another pass releases the entry first.
+  // way. A write releases the namings of the passes behind it as well,
+  // because a pass whose T3 takes the write of the pass ahead writes
+  // nothing itself.
+  // The entry can then retire while a younger record of it is in T3 and be
+  // allocated again by that record's own operation in T4. A release in the
+  // cycle of an allocation of its entry is therefore dropped, which ties
+  // every release to the allocation that its record was read from.
   logic [KN_WAYS-1:0] named_t3_q;
   logic [NUM_ENTRIES-1:0] set_hit_t3_q;
   logic [NUM_ENTRIES-1:0] repair_named_t3;
@@ -273,9 +277,8 @@ module kn_mshr_cam
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       repair_named_t3[i] = set_hit_t3_q[i] && named_t3_q[record_q[i].way];
-      hold_release[i] = tagpipe_mshr_repair_done_t4_i && repair_sel_t4_q[i];
-      // A lookup that finds the way uncorrectable again holds it anew
-      hold_kept[i] = repair_named_t3[i] || (hold_q[i] && !hold_release[i]);
+      hold_release[i] = tagpipe_mshr_repair_done_t4_i && repair_sel_t4_q[i] && !alloc_onehot[i];
+      hold_kept[i] = (repair_named_t3[i] || hold_q[i]) && !hold_release[i];
       retire_blocked[i] = (set_hit_q[i] && repair_any) || hold_kept[i];
       // Entries that may not retire in this cycle, from flops alone
       retire_blocked_early[i] = set_hit_q[i] || repair_named_t3[i] || hold_q[i];

@@ -381,62 +381,85 @@ async def test_repair_hold(dut):
     env.check_memory()
 
 
-@cocotb.test()
-async def test_repair_hold_reallocated(dut):
-    """Two lookups of a set name the way of a held entry in consecutive
-    cycles, a hit on the held line and then a miss of another line of the
-    set. The write of the first record releases the entry while the second
-    record is in T3, and the miss would take the freed entry in its own T4.
-    The entry must stay allocated until the write of the second record, so
-    that no release ever acts on another allocation of the entry."""
-    sets = 2048
-    env = Env(dut, seed=SEEDS["test_repair_hold_reallocated"], rd_latency=40, num_lines=sets + 1)
-    await env.start()
+async def hold_ready_entry(env, line):
+    """Allocate line, hold its entry by a lookup whose write is lost, and
+    wait until the entry is filled and ready to retire."""
     env.repair_force = 0
     env.repair_write = False
-    line, other = env.lines[0], env.lines[sets]
     rd = env.read(line)
     for _ in range(30):
-        await RisingEdge(dut.clk)
+        await RisingEdge(env.dut.clk)
         if env.mshr:
             break
     assert env.mshr, "the read did not allocate"
     idx = next(iter(env.mshr))
-
-    # Held by a lookup whose write is lost, then filled and ready to retire
     await cycles(env, 2)
     env.repair_force = 0xFFFF
-    await RisingEdge(dut.clk)
+    await RisingEdge(env.dut.clk)
     env.repair_force = 0
     for _ in range(200):
-        await RisingEdge(dut.clk)
+        await RisingEdge(env.dut.clk)
         if rd.answer is not None:
             break
     assert rd.answer is not None and rd.answer[0] == 0, "the read was not answered by its fill"
     await cycles(env, 20)
     assert idx in env.mshr, "the held entry retired"
-
-    # The hit and the miss back to back, both naming every way
     env.repair_force = None
     env.repair_write = True
+    return idx
+
+
+@cocotb.test()
+async def test_repair_hold_reallocated(dut):
+    """Two lookups of a set name the way of a held entry in consecutive
+    cycles, a hit on the held line and then a miss of another line of the
+    set. The write of the first record releases the entry, which retires
+    while the second record is in T3, and the miss allocates the same entry
+    in its own T4. The write of the second record must not act on the new
+    allocation."""
+    sets = 2048
+    env = Env(dut, seed=SEEDS["test_repair_hold_reallocated"], rd_latency=40, num_lines=sets + 1)
+    await env.start()
+    line, other = env.lines[0], env.lines[sets]
+    idx = await hold_ready_entry(env, line)
+
     first = Op("read", line)
     second = Op("read", other)
     first.repair_ways = 0xFFFF
     second.repair_ways = 0xFFFF
     env.issue(first)
     env.issue(second)
-    second_t4 = None
     for _ in range(20):
         await RisingEdge(dut.clk)
-        if env.pipe[4] is second:
-            second_t4 = env.cycle
+        if second.decision is not None and second.decision[0] == "alloc" and second.decision[1] is not None:
             break
-    assert second_t4 is not None, "the miss did not reach T4"
-    await env.drain()
+    assert second.decision[0] == "alloc" and second.decision[1] == idx, \
+        f"the miss did not take entry {idx} again: {second.decision}"
     retired = [c for c, i in env.retire_log if i == idx]
-    # The retire port reports a pick in the cycle after it
-    assert retired and retired[0] > second_t4, \
-        f"entry {idx} retired at {retired[0] - 1}, before the write of the second record in {second_t4}"
-    assert second.decision[0] == "alloc" and second.decision[1] != idx, \
-        f"the miss took entry {idx} while a record of it was in T4"
+    assert retired and env.alloc_log[idx][-1] - retired[-1] <= 1, \
+        f"entry {idx} retired at {retired} and was allocated at {env.alloc_log[idx]}, not inside the window"
+    await env.drain()
+    env.check_memory()
+
+
+@cocotb.test()
+async def test_repair_hold_second_pass_no_write(dut):
+    """Two lookups of a set name the way of a held entry in consecutive
+    cycles, and only the first writes the rebuilt way, as when the T3 of the
+    second takes the T4 write of the first. The first write must release
+    the entry for both, so that it retires."""
+    env = Env(dut, seed=SEEDS["test_repair_hold_second_pass_no_write"], rd_latency=40, num_lines=8)
+    await env.start()
+    line = env.lines[0]
+    idx = await hold_ready_entry(env, line)
+
+    first = Op("read", line)
+    second = Op("read", line)
+    first.repair_ways = 0xFFFF
+    second.repair_ways = 0xFFFF
+    second.repair_write = False
+    env.issue(first)
+    env.issue(second)
+    await env.drain()
+    assert any(i == idx for _, i in env.retire_log), f"entry {idx} did not retire"
     env.check_memory()

@@ -118,8 +118,10 @@ class Op:
         self.answer = None
         self.t2 = None
         self.decision = None
-        # Uncorrectable ways that the tag pipe names in this op's T2 lookup
+        # Uncorrectable ways that the tag pipe names in this op's T2 lookup,
+        # and whether the rebuilt way of its record is written in T4
         self.repair_ways = None
+        self.repair_write = True
 
 
 class Env:
@@ -324,7 +326,7 @@ class Env:
 
     def _phase_b(self):
         d = self.dut
-        self.repair_t2 = self.sig("t2_repair")
+        self.repair_t2 = self.sig("t2_repair") and (self.pipe[2] is None or self.pipe[2].repair_write)
         op = self.pipe[2]
         if op is not None:
             op.t2 = {

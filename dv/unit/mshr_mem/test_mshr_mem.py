@@ -19,6 +19,7 @@ SCENARIOS = [
     "test_byte_counters",
     "test_repair_hold",
     "test_repair_hold_reallocated",
+    "test_repair_hold_second_pass_no_write",
 ]
 
 
