@@ -149,7 +149,7 @@ A miss that allocates chooses its victim in T3 and writes the new tag in T4, alr
 
 ``kn_mshr`` has 64 entries with a line CAM, and the entry index is the memory ARID. A secondary is appended in T4 against the entry state of that same cycle, and the fill merge accepts an append from that cycle before it closes the list, so no secondary can be added after the walk. When the fill arrives, the merge in ``kn_data`` walks the secondaries in order, one per cycle. A write merges its bytes from the WDB, a read is answered with the line as merged so far, and an atomic runs the ALU. The merged line is written to the bank with fresh ECC, and the entry retires only after that write, so a younger hit can never read the bank before the fill. ``kn_mshr`` keeps up to 4 closed lists waiting for the merge. ``kn_data`` may start the next merge in the cycle that pops the last element of the previous list, and merge results retire entries in the order in which their lists closed. The merge takes a fill when the fill queue has a slot for every walk not yet pushed into it. A slot whose line retires in that cycle counts as free, since the new walk pushes its line two cycles later at the earliest. Counted a cycle later, the queue filled whenever hits delayed a fill write by a cycle, and the merge then held back R beats. This overlap is what lets fills reach 0.70 lines per cycle.
 
-The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), written by the allocation or the append of T4 and read by the walk, one element per cycle. An element appended in the cycle in which the walk wants it bypasses the RAM. The record fields that are searched stay in flops. Every entry compares its line with the T2 lookup in every cycle, and its set with the set of the same lookup a cycle earlier, when the operation is in T1. That set match is taken against the table as it will stand at the start of T2 (the allocation of T4 included, the retirements of that cycle removed) and registered, so it equals a T2 compare and keeps the compare off the repair path. The lookup returns the no-allocate and write-reservation flags of the hit, the pending ways of the set and one repair record. The tag pipeline names its uncorrectable ways in the same cycle, and the record is the tag, partition, stash bit and way of the lowest of them that is pending. We return only what the tag pipeline needs to repair that way and leave the other record fields zero. With one record per lookup the select is a single 64:1 multiplexer. A record for each of the sixteen ways took sixteen of them, more than half of the unit's cells at the layout size. The same lookup holds every entry of the set whose way it names, so that the entry does not retire before its rebuilt tag is written (see ECC). The readers that take one entry by its index get the record from RAM instead. Each of them has its own copy of the allocation record, a 64 x 74-bit 1R1W RAM written by the allocation in T4, and reads it a cycle before it needs the fields:
+The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), written by the allocation or the append of T4 and read by the walk, one element per cycle. An element appended in the cycle in which the walk wants it bypasses the RAM. The record fields that are searched stay in flops. Every entry compares its line with the T2 lookup in every cycle, and its set with the set of the same lookup a cycle earlier, when the operation is in T1. That set match is taken against the table as it will stand at the start of T2 (the allocation of T4 included, the retirements of that cycle removed) and registered, so it equals a T2 compare and keeps the compare off the repair path. The lookup returns the no-allocate and write-reservation flags of the hit, the pending ways of the set and one repair record. The tag pipeline names its uncorrectable ways in the same cycle, and the record is the tag, partition, stash bit and way of the lowest of them that is pending. We return only what the tag pipeline needs to repair that way and leave the other record fields zero. With one record per lookup the select is a single 64:1 multiplexer. A record for each of the sixteen ways took sixteen of them, more than half of the unit's cells at the layout size. The same lookup holds every entry of the set whose way it names, so that the entry does not retire before its rebuilt tag is written (see ECC). The readers that take one entry by its index get the record from RAM instead. Each of them has its own copy of the allocation record, a 1R1W RAM of 64 entries written by the allocation in T4, and reads it a cycle before it needs the fields:
 
 .. list-table:: Record copies
    :header-rows: 1
@@ -173,7 +173,23 @@ The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), writt
      - fill from an R beat
      - line
 
-A request loaded in the cycle of its allocation is taken from the T4 record itself and held in a register, because its copy is written in that same cycle. The secondary count stays in flops, since appends change it during the walk. Each copy is 4,736 bits and tiles two fakeregfile macros in the ASAP7 build, and the five copies replace the 64-to-1 multiplexers that read the flops at these points. Fill-error invalidations are offered to ingress by the waiting entries in turn, so that no entry waits behind more than 63 others.
+A request loaded in the cycle of its allocation is taken from the T4 record itself and held in a register, because its copy is written in that same cycle. The secondary count stays in flops, since appends change it during the walk. The copy for the retirement event holds the line alone (64 x 42 bits), and each of the other four holds the whole record (64 x 74 bits). Each copy tiles fakeregfile macros in the ASAP7 build, and the five copies replace the 64-to-1 multiplexers that read the flops at these points. Fill-error invalidations are offered to ingress by the waiting entries in turn, so that no entry waits behind more than 63 others.
+
+``kn_mshr`` itself only connects three modules, each laid out as a block of its own.
+
+.. list-table:: Parts of kn_mshr
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``kn_mshr_cam``
+     - the searched record fields and valid bits in flops, the T2 line lookup, the set match and pending ways, the repair record and the repair hold, the retirement pick with the retirement copy, both free counts, the allocation index and the line match of completed tracked writes
+   * - ``kn_mshr_issue``
+     - the entry states, the memory request register with its arbiter, the fill-error invalidation register with its arbiter, and the copies for the request, the invalidation and the read error record of ``kn_mem``
+   * - ``kn_mshr_list``
+     - the secondary list RAM and its walk, the list counts, the ops that may still append, the copy for the fill merge and the FIFO of closed lists
+
+Every signal between the three leaves a flop or lands in one, so no path crosses two of these blocks in one cycle. The retirement is picked beside the valid bits, because a T2 lookup that names a pending way must block the retirement of the entries of its set in the same cycle. The entry state learns of a retirement from the registered retire port, so a retired entry stays in its retire state for one more cycle with its valid bit clear, and the retirement pick takes the retire state of valid entries only. The allocation index is registered, as the lowest entry that the next valid bits leave free, so in T4 it is the lowest free entry of the valid bits and T3 and T4 read it from a flop. The FIFO of closed lists carries the no-allocate bit of each entry along with its index, since that bit decides whether a failed fill retires at once or first sends its invalidation. The line match of a completed tracked write is registered in ``kn_mshr_cam``, so a parked read becomes ready to be offered again two cycles after the completion. The pending ways of the set are registered at the end of T1 with the set match, so the uncorrectable ways that T2 names pass only through the encoder of the lowest named pending way, the compare of each entry's way with it and the select of the record.
 
 A write waiting in an MSHR keeps its WDB line until the merge, so at most 32 of the 64 misses can be fetch-merge writes. Reads and full-line writes do not have this limit. A full-line write or stash that allocates takes no MSHR and reads no memory. A no-allocate write or stash miss is written around and takes no MSHR either. A no-allocate read miss takes a no-allocate MSHR, answers its readers and retires without installing the line. A no-allocate atomic miss takes a no-allocate MSHR with a memory write entry reserved in T4, and the merge sends the line to that entry. The line is sent even when nothing merged or the fill failed, then with all strobes clear, and ``kn_mem`` sends that write to memory as it is so that both entries are released.
 
@@ -245,7 +261,9 @@ When a lookup finds more than one uncorrectable pending way, its pass rebuilds t
 
 Uncorrectable ways outside pending lines (lost ways) are invalidated one per pass as well, lowest first, because a commit lowers the occupancy of its partition for one lost way only. Once no pending way is left, a pass that finds two or more lost ways carries only the lowest of them into T3, invalidates and reports it and replays at once. The pass that finds a single lost way answers the operation. With lost ways 5 and 7 and nothing pending, the first pass invalidates way 5 and replays, and the second invalidates way 7 and answers with SLVERR. The choice is made in T2 with the other left-over ways, so T3 gets no new logic.
 
-``kn_mshr`` holds back the retirement of every entry whose way a T2 lookup names as uncorrectable, until the tag pipe writes that way's rebuilt tag in T4. The tag pipe follows the rebuilt way of each pass to T4 and tells ``kn_mshr`` when its tag write is made, and ``kn_mshr`` follows the entry of the record it returned to the same T4 and releases it there. An entry that is left over for a later pass, or rebuilt by a pass that is then held by the event FIFO, therefore stays pending until a pass writes it back, and that pass rebuilds it from the record. A lookup that names the way again holds the entry anew, and a lookup in the very cycle in which the entry could retire blocks that retirement. The hold cannot deadlock. The rebuilt way is written in T4 whatever the outcome of the pass (only a pass held by the event FIFO writes nothing, and it waits for the error log and not for an MSHR), and the operation that left the way over is replayed at once. If that operation waits behind an older queued operation of its line that in turn waits for the held MSHR to retire, the backstop of the replay queue wakes the older one, whose own lookup rebuilds the way.
+``kn_mshr`` holds back the retirement of every entry whose way a T2 lookup names as uncorrectable, until the tag pipe writes that way's rebuilt tag in T4. The tag pipe follows the rebuilt way of each pass to T4 and tells ``kn_mshr`` when its tag write is made, and ``kn_mshr`` follows the entry of the record it returned to the same T4 and releases it there. An entry that is left over for a later pass, or rebuilt by a pass that is then held by the event FIFO, therefore stays pending until a pass writes it back, and that pass rebuilds it from the record. A lookup that names the way again holds the entry anew, and a lookup in the very cycle in which the entry could retire blocks that retirement. The hold cannot deadlock. The rebuilt way is written in T4 whatever the outcome of the pass (only a pass held by the event FIFO writes nothing, and it waits for the error log and not for an MSHR), and the operation that left the way over is replayed at once. If that operation waits behind an older queued operation of its line that in turn waits for the held MSHR to retire, the backstop of the replay queue wakes the older one, whose own lookup rebuilds the way. That case stays on the backstop, because taking it off would need a new wake event from ``kn_mshr`` into the replay queue of ``kn_tagpipe``, or a repair operation that the MSHR injects like its fill-error invalidation, and neither is a small change.
+
+A hold is released only by the repair write of the allocation that it holds. ``kn_mshr_cam`` registers the ways that a T2 lookup names and matches them against the entries of the set in T3, where the match blocks retirement and sets the hold. While the lookup itself is in T2, every entry of its set is kept from retiring if the lookup names any pending way. A write releases the hold together with the namings of the passes behind it, because a pass whose T3 takes the T4 write of the pass ahead writes nothing itself, and its naming would otherwise hold the entry for good. The entry can therefore retire while a younger record of it is still in T3. It is free from the next cycle, when that record is in T4, and the only operation that can allocate it in that cycle is the record's own. For example, when a hit on the held line and a miss of another line of the set look the set up in cycles c and c + 1, the first write releases the entry in cycle c + 2 and the entry retires, and the miss allocates it again in its T4 in cycle c + 3 while carrying the record of the earlier allocation. A release in the cycle of an allocation of its entry is dropped, so that write leaves the new allocation alone. Registering the named ways also keeps the per-entry way select off the named-way input, whose fan-out to the 64 entries lay on the path to the repair record. ``kn_mshr_chk`` counts the allocations of every entry, follows the allocation of each record to T4, and asserts at every release that the record's allocation is still the entry's own.
 
 The tag of a pending way can still be lost. When it turns uncorrectable and no lookup of its set runs before its MSHR retires, the way is no longer pending at the next lookup, which invalidates it with any merged writes. Closing this would need a tag check at every fill or retirement, and each of them would take a pick slot.
 

@@ -363,7 +363,7 @@ A fourth review walked the RTL changes made after the third review against *Knig
 Review of the one-record MSHR repair lookup
 ===========================================
 
-A later change replaced the sixteen pending-way records that ``kn_mshr`` gave the tag pipeline with one repair record per lookup. T2 names its uncorrectable ways, ``kn_mshr`` takes the set match a cycle early and returns the record of the lowest uncorrectable pending way, and a lookup that leaves another such way replays at once to repair it on a later pass. We walked the cases below cycle by cycle through ``kn_mshr``, ``kn_tagpipe`` (T2 rebuild and the left-over ways), ``kn_tp_correct``, ``kn_tp_decide``, ``kn_tp_errors`` and the immediate wake of ``kn_replay_q`` as merged, against *Knighton-LLC interface*, section "ECC at the ports", and *Knighton-LLC microarchitecture*. The cases with a new unit test were run on the tag-pipe testbench, whose reference model predicts each commit. That testbench answers the MSHR lookup from a Python table, so the RTL of ``kn_mshr`` is exercised only by the MSHR unit tests and at the top level, where the new test ``test_tag_double_several_pending_ways`` puts two and then three uncorrectable pending ways into one set. A repair replay is ready in the cycle after its push and is picked there unless an older replay is ready or an older entry of its line is queued, which gives the five cycles between passes that the tests measured. Three cases fail on the merged RTL, and their tests are kept as expected failures. Case 8 comes from the change, while cases 11 and 12 come from the occupancy update of lost ways, which the change left as it was. On the merged RTL, seven new tag-pipe tests gave four passes and the three expected failures. The 21 earlier tag-pipe tests, the two replay-queue tests, the eight MSHR unit tests and the top-level tests ``test_tag_double_several_pending_ways`` and ``test_tag_double_pending_then_read`` passed, each on its one listed seed. No RTL was changed for the review itself, and no synthesis, layout, proof or mutant run was made for it. Cases 8 and 11 were then fixed (see their rows), and their tests pass. Case 12 has no fix and keeps its expected failure. With the fix of case 8, ``kn_mshr`` misses the clock by 34.4 ps on the repair path from the named ways to the repair record (``make synth UNIT=kn_mshr SIZE=layout``).
+A later change replaced the sixteen pending-way records that ``kn_mshr`` gave the tag pipeline with one repair record per lookup. T2 names its uncorrectable ways, ``kn_mshr`` takes the set match a cycle early and returns the record of the lowest uncorrectable pending way, and a lookup that leaves another such way replays at once to repair it on a later pass. We walked the cases below cycle by cycle through ``kn_mshr``, ``kn_tagpipe`` (T2 rebuild and the left-over ways), ``kn_tp_correct``, ``kn_tp_decide``, ``kn_tp_errors`` and the immediate wake of ``kn_replay_q`` as merged, against *Knighton-LLC interface*, section "ECC at the ports", and *Knighton-LLC microarchitecture*. The cases with a new unit test were run on the tag-pipe testbench, whose reference model predicts each commit. That testbench answers the MSHR lookup from a Python table, so the RTL of ``kn_mshr`` is exercised only by the MSHR unit tests and at the top level, where the new test ``test_tag_double_several_pending_ways`` puts two and then three uncorrectable pending ways into one set. A repair replay is ready in the cycle after its push and is picked there unless an older replay is ready or an older entry of its line is queued, which gives the five cycles between passes that the tests measured. Three cases fail on the merged RTL, and their tests are kept as expected failures. Case 8 comes from the change, while cases 11 and 12 come from the occupancy update of lost ways, which the change left as it was. On the merged RTL, seven new tag-pipe tests gave four passes and the three expected failures. The 21 earlier tag-pipe tests, the two replay-queue tests, the eight MSHR unit tests and the top-level tests ``test_tag_double_several_pending_ways`` and ``test_tag_double_pending_then_read`` passed, each on its one listed seed. No RTL was changed for the review itself, and no synthesis, layout, proof or mutant run was made for it. Cases 8 and 11 were then fixed (see their rows), and their tests pass. Case 12 has no fix and keeps its expected failure. With the fix of case 8, ``kn_mshr`` missed the clock by 34.4 ps on the repair path from the named ways to the repair record (``make synth UNIT=kn_mshr SIZE=layout``). Case 14 was found later by reading the hold, and was fixed when ``kn_mshr`` was split into three layout blocks. After the split ``kn_mshr`` meets the clock by 131.9 ps at 37,826 cells and its largest part, ``kn_mshr_cam``, by 149.9 ps at 30,391 cells.
 
 .. list-table::
    :header-rows: 1
@@ -421,8 +421,8 @@ A later change replaced the sixteen pending-way records that ``kn_mshr`` gave th
      - Ways 0 and 1 are uncorrectable and pending, and a read miss of another line in the set looks them up in T2 in cycle 41. The first pass repairs way 0. In the test, way 1's MSHR is then given its fill at once and retires in cycle 43, and the second pass looks up the set in cycle 46, where way 1 is no longer pending. That pass invalidates way 1 with the writes merged into its line and answers the read with SLVERR. *Knighton-LLC interface* promises the outcome that the read would have had with both ways repaired at once, which is a miss that allocates with both lines kept. The window is five cycles with no other replay waiting and longer behind older replays. The exposure before any lookup, which *Knighton-LLC microarchitecture* names, is a different case (a pending tag that fails and is never looked up before its MSHR retires).
      - lost write, wrong response
      - Fixed. ``kn_mshr`` holds back the retirement of every entry whose way a T2 lookup names as uncorrectable, the rebuilt one and those left over, and releases it when the tag pipe writes the rebuilt way of the entry's record in T4. A lookup in the cycle of the retirement blocks it at once. Held cycles are not counted by the retirement bound of ``kn_mshr_chk``, and the proof harness names no uncorrectable way, so the proved bound of 153 cycles holds only for entries that are never held (see *Knighton-LLC microarchitecture*, section "Data array and ECC"). In the test, way 1's MSHR is ready to retire in cycle 43 and retires in cycle 48, in the T4 of the second pass, and the read allocates. The exposure before any lookup is not closed. It would need a tag rewrite or check at every fill or retirement, each of which takes a pick slot, so a miss stream of 0.70 lines per cycle in a slice would need 1.4 picks per cycle.
-     - fixed; ``kn_mshr`` with the hold misses the clock and the cell limit, and no proof bounds the length of a hold
-     - ``test_tagpipe_repair[repair_retire_between_passes]`` (way 1's MSHR is ready to retire between the passes and retires after the second one); ``test_mshr_mem[test_repair_hold]`` runs the hold in the RTL of ``kn_mshr``. The hold does not meet the layout targets: ``make synth UNIT=kn_mshr SIZE=layout`` gave 40,129 cells, against the limit of 40,000, and a worst slack of -34.4 ps, on the path from the named ways through the repair select to the record.
+     - fixed; no proof bounds the length of a hold
+     - ``test_tagpipe_repair[repair_retire_between_passes]`` (way 1's MSHR is ready to retire between the passes and retires after the second one); ``test_mshr_mem[test_repair_hold]`` runs the hold in the RTL of ``kn_mshr``. Before the split of ``kn_mshr`` the hold missed the layout targets (40,129 cells and -34.4 ps). After it, ``make synth UNIT=kn_mshr SIZE=layout`` gives 37,826 cells and 131.9 ps, and ``make synth UNIT=kn_mshr_cam SIZE=layout`` 30,391 cells and 149.9 ps, whose worst path runs from the named ways through the repair select to the record.
    * - 9
      - The set match of ``kn_mshr`` is registered at the end of T1. We checked it in a cycle with an allocation in T4 and a retirement, and in the first cycles after reset. The allocated entry takes its match from the allocation record and a retiring entry drops out through its next valid bit. The allocation index is never a retiring entry, because it is taken from entries that are free at the start of the cycle. The T2 operation is always the T1 operation of the cycle before, and the match flops and valid bits reset to zero.
      - lost write
@@ -453,6 +453,12 @@ A later change replaced the sixteen pending-way records that ``kn_mshr`` gave th
      - None needed. In the test, six reads of other lines in a set with three such ways, picked back to back, all committed within 14 cycles, with four repair replays among them.
      - not a fault
      - ``test_tagpipe_repair[repair_passes_many_readers]``
+   * - 14
+     - Way w of set s is uncorrectable and pending in entry e, which is held and ready to retire. A hit on e's line looks up s in T2 in cycle c and a read miss of another line of s in cycle c + 1, and both get the record of e. The first write, in T4 of cycle c + 2, releases e, and e retires in that cycle because no lookup names it then. The miss allocates e again in its own T4 in cycle c + 3 while carrying the record of e's earlier allocation, and the hold took that write's release by entry index. The allocation's own clear of the hold came first in that cycle, so nothing went wrong at the ports, but nothing tied a release to its allocation, and a release that reached a held new allocation would let it retire before its way is rebuilt.
+     - lost write (as case 8)
+     - Fixed. A release in the cycle of an allocation of its entry is dropped. A record can name only an entry that is valid in T2, the lookup keeps every entry of its set from retiring in T2, and the registered match of its named ways does so in T3 unless a write releases the entry, so the entry of a record is free at the earliest when the record is in T4, where only the record's own operation can allocate it. Keeping the entry allocated instead until the second write would hang it when the second pass writes nothing, because its T3 takes the first write, so a write still releases the namings of the passes behind it. ``kn_mshr_chk`` counts the allocations of every entry and asserts that a release comes from the write of a record read from the entry's current allocation (``a_hold_release_same_allocation``) and that a hold ends only by its release or by a new allocation (``a_hold_ended``).
+     - fixed
+     - ``test_mshr_mem[test_repair_hold_reallocated]``, which fails on the RTL before the fix at ``a_hold_release_same_allocation`` and passes after it; ``test_mshr_mem[test_repair_hold_second_pass_no_write]`` (the second pass writes nothing and the entry must retire)
 
 Review of the tag-pipeline T2/T3 split
 ======================================

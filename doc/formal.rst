@@ -143,7 +143,7 @@ Properties
 
 so ``RETIRE_BOUND`` is 153 cycles at these sizes.
 
-The bound leaves out the cycles in which ``kn_mshr`` holds an entry back for a tag repair (*Knighton-LLC microarchitecture*, section "Data array and ECC"). Their number depends on when the repair pass comes back through the replay queue, not on the MSHR. The harness names no uncorrectable way and reports no repair write, and an invariant states that no entry is ever held, so the proof covers entries that are never held and says nothing about the length of a hold. ``kn_mshr_chk`` stops its counter in every cycle in which an entry's retirement is blocked by the hold, so in simulation an entry retires within ``RETIRE_BOUND`` cycles of its fill plus the cycles it was held.
+The bound leaves out the cycles in which ``kn_mshr`` holds an entry back for a tag repair (*Knighton-LLC microarchitecture*, section "Data array and ECC"). Their number depends on when the repair pass comes back through the replay queue, not on the MSHR. The harness names no uncorrectable way and reports no repair write, and invariants state that no entry is ever held and no named way is registered for the T3 match, so the proof covers entries that are never held and says nothing about the length of a hold. ``kn_mshr_chk`` stops its counter in every cycle in which an entry's retirement is blocked by the hold, so in simulation an entry retires within ``RETIRE_BOUND`` cycles of its fill plus the cycles it was held.
 
 Induction
 ---------
@@ -151,6 +151,7 @@ Induction
 Plain induction fails on states that the RTL never reaches, so the harness asserts the invariants that rule them out. They are proved in the same run as the property they support:
 
 * every entry state matches the structure that holds the entry: the request register, the AR queue or the outstanding-read table, the forward copy in ``kn_mem_wr``, the walk, the queue of closed lists, the invalidation register and its commit;
+* an entry is valid exactly when its state is not free, except in the cycle in which the retire port names it, when it is no longer valid and still in its retire state, and the registered allocation index is the lowest free entry;
 * the request copy of the record in RAM holds, for every valid entry, the fields that a request reads from it (line, partition, forward, forward entry and own tracking entry);
 * the T3 stage of the harness agrees with the table: a line with a valid MSHR was a T2 hit or was allocated by the op in T5, the write-back and tracking free counts seen in T2 are still there, the MSHR free count that T3 reads live (as the slice does) leads the table by at most the retirement of that cycle, and an op in T4 that allocates finds no MSHR for its line;
 * the holders that keep a list tail open (``hit_t3_q``, ``hit_t4_q``, ``alloc_d1_q``, ``alloc_d2_q``) match the ops of the harness pipeline, and an append always finds an open list with room;

@@ -366,10 +366,13 @@ rejects, and with the parameters removed the link stopped for want of a LEF
 view of each part.
 
 A replicated block stands for every instance of its module: ``kn_data_bank``
-for the four banks, and every block of a slice for both slices. Two blocks
-are still over the cell limit, so ``make pnr`` refuses them: ``kn_mshr``,
-which stays whole while it is being reduced, and ``kn_mem_wr``, which holds
-nearly all of ``kn_mem``.
+for the four banks, and every block of a slice for both slices. One block is
+still over the cell limit, so ``make pnr`` refuses it: ``kn_mem_wr``, which
+holds nearly all of ``kn_mem``. ``kn_mshr`` is laid out as its three parts,
+``kn_mshr_cam``, ``kn_mshr_issue`` and ``kn_mshr_list``, and has no logic of
+its own. Every signal between the three leaves a flop or lands in one, so
+the common port budgets hold at their boundaries and the SDC has no budget of
+its own for them.
 
 A part laid out on its own gets the unit SDC at its ports, so a path that
 runs through it from input to output, which was internal to the unit, gets a
@@ -583,9 +586,15 @@ fails.
    * - ``kn_mem_stat``
      - the AR and AW hold and the status valid
      - 100 idle cycles, then reads and writes counted back to back for two partitions, whose byte counts and that of an untouched partition must read back exactly
-   * - ``kn_mshr``
-     - the T2 hit, the list flags and count, the pending ways, the repair flag, both free counts, the retirement, the secondary valid, the fill-error invalidation and the memory request valid
-     - 100 idle cycles, after which all 64 entries must be free, then one allocation in T4, which must send one memory request, after which a lookup of its line (with its set a cycle ahead) must hit and show its way pending, no repair and one entry fewer free
+   * - ``kn_mshr_cam``
+     - the T2 hit, the list flags and count, the pending ways, the repair flag, both free counts, the allocation index, the retirement and the parked-read releases
+     - 100 idle cycles, after which all 64 entries must be free and the allocation index 0, then one allocation in T4 with a list of one, after which a lookup of its line (with its set a cycle ahead) must hit with a count of one and show its way pending, no repair, one entry fewer free and the allocation index moved to 1
+   * - ``kn_mshr_issue``
+     - the merging and retire states of every entry, the fill-error invalidation and the memory request valid
+     - 100 idle cycles with nothing requested, then one allocation of entry 0 in T4, which must send exactly one memory request and leave no entry merging or retiring
+   * - ``kn_mshr_list``
+     - every list count and the secondary valid
+     - 100 idle cycles with every count 0 and nothing offered, then one allocation of entry 0 and the start of its fill merge, after which its list of one must be offered as the last element with the requester's ID
    * - ``kn_data_issue``
      - the bank pushes, pops and reads, the correction take, the issue valids, the fill pick and write, and the slot row checks
      - 200 cycles with empty queues, no fill and nothing in T5, in which nothing may be pushed, issued or picked
@@ -614,7 +623,11 @@ a clean clone, with every block synthesized anew, on two cores of the loaded
 machine (``taskset -c 0,1``), and every block passed in 53 minutes with a peak
 of 0.6 GB. The flow
 synthesizes a block only when its netlist is missing or older than its
-sources, so most of a first run is synthesis.
+sources, so most of a first run is synthesis. The three parts of ``kn_mshr``
+took the place of the ``kn_mshr`` block after those runs. Each passed alone
+(``make gls-run GLS_RUN_UNIT=<block>``) on the netlist of its row in the table
+"Layout blocks at the layout size", and ``make gls`` over all 24 blocks has
+not been run since.
 
 .. list-table:: Gate-level reset check of every block
    :header-rows: 1
@@ -639,11 +652,21 @@ sources, so most of a first run is synthesis.
      - 121
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_ingress``
-   * - ``kn_mshr``
-     - 40,129 (14)
-     - 124
+   * - ``kn_mshr_cam``
+     - 30,391 (1)
+     - @CAMGLS@
      - pass
-     - ``make gls-run GLS_RUN_UNIT=kn_mshr``
+     - ``make gls-run GLS_RUN_UNIT=kn_mshr_cam``
+   * - ``kn_mshr_issue``
+     - 6,056 (6)
+     - 122
+     - pass
+     - ``make gls-run GLS_RUN_UNIT=kn_mshr_issue``
+   * - ``kn_mshr_list``
+     - 3,213 (6)
+     - 123
+     - pass
+     - ``make gls-run GLS_RUN_UNIT=kn_mshr_list``
    * - ``kn_tp_array``
      - 22,595 (34)
      - 292
@@ -900,11 +923,11 @@ macros.
      - not read
      - ``make synth UNIT=kn_tagpipe SIZE=layout``, mapped module by module, with the T2/T3 split, the one-record MSHR repair, the replay backstop and the quota compare for both outcomes of T3 (117,092 cells and 344.3 ps on the split alone)
    * - ``kn_mshr``
-     - 40,129 (14)
-     - not read
-     - -34.4
-     - not read
-     - ``make synth UNIT=kn_mshr SIZE=layout``, with the one-record repair lookup and the repair hold (37,321 cells and 172.1 ps with the lookup alone, 67,218 cells and 177 ps before it)
+     - 37,826 (13)
+     - 8,478
+     - 131.9
+     - 812.8
+     - ``make synth UNIT=kn_mshr SIZE=layout``, mapped flat across its three parts, with the repair hold tied to its allocation and the named ways registered for the T3 match (40,129 cells and -34.4 ps before the split)
    * - ``kn_mem``
      - 53,957 (11)
      - 9,786
@@ -1089,16 +1112,36 @@ macros, so both are flops, twice the bits of the old table.
      - 0, 0, older netlist
      - 2 h 51 min, 16 GB
      - ``make synth UNIT=kn_ingress SIZE=layout``, ``make pnr UNIT=kn_ingress``
-   * - ``kn_mshr``
+   * - ``kn_mshr_cam``
      - ``kn_mshr``
-     - the unit
-     - 40,129 (14)
-     - -34.4
-     - refused, over the cell limit
-     - refused, over the cell limit
-     - refused, over the cell limit
-     - refused, over the cell limit
-     - ``make synth UNIT=kn_mshr SIZE=layout``
+     - line CAM with the T2 lookups, repair record and hold, retirement, free counts and allocation index
+     - 30,391 (1)
+     - 149.9
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth UNIT=kn_mshr_cam SIZE=layout``
+   * - ``kn_mshr_issue``
+     - ``kn_mshr``
+     - entry states, memory request and fill-error invalidation
+     - 6,056 (6)
+     - 1,138.2
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth UNIT=kn_mshr_issue SIZE=layout``
+   * - ``kn_mshr_list``
+     - ``kn_mshr``
+     - secondary lists with their walk and the closed-list FIFO
+     - 3,213 (6)
+     - 1,077.2
+     - not run
+     - not run
+     - not run
+     - not run
+     - ``make synth UNIT=kn_mshr_list SIZE=layout``
    * - ``kn_tp_array``
      - ``kn_tagpipe``
      - ``kn_tag_ram``, T1 and T2
@@ -2202,8 +2245,8 @@ multiplexer to the port. The clock tree behind both faults is described in
 "Clock tree of kn_data_bank" below. It is not fixed yet. A second layout,
 with the macros placed as one array, was stopped in the setup repair after
 clock tree synthesis (same section). The other units are
-laid out as their blocks (section "Layout blocks"), of which ``kn_mshr`` and
-``kn_mem_wr`` are still refused for their size. The largest contributors of
+laid out as their blocks (section "Layout blocks"), of which ``kn_mem_wr``
+is still refused for its size. The largest contributors of
 the units over the limit are flop tables that could be RAMs or could be shared:
 
 .. list-table::
@@ -2218,9 +2261,6 @@ the units over the limit are flop tables that could be RAMs or could be shared:
    * - ``kn_tagpipe``
      - 108,827
      - 14,442 flops. The breakdown that follows was measured on an earlier state of 161,684 cells, before the hit and miss counts moved to a RAM, with 24,233 flops: per-partition hit, miss and occupancy counters (8,192), the partition table in flops (3,120, now a macro), the exclusive monitor lines (2,688), the tag entries of T3 to T6 (4 x 816, of which 8 tag bits per way are always zero and are now dropped at the T4 copy, because the forwarding loop hid that from synthesis), the replay queue (960) and the pair table of deferred monitor sets (780, then a 64-entry ``kn_ram_1r1w`` below the macro size and now plain flops, because every entry is compared in T2)
-   * - ``kn_mshr``
-     - 67,218
-     - the per-way OR of the repair fields of pending entries (16 ways of 64 entries of 41 bits), to which we attribute most of the 26,040 AO221, AO32, AO22 and OR4 cells, 12,915 buffers, and the searched record fields in flops (line, way, no-allocate, partition, stash and write reservation, 3,520 of the 3,648 flops without reset). The readers that take a record by index now read their own RAM copy (five copies of 64 x 74 bits, ten fakeregfile_64x64 macros) instead of a 64-to-1 multiplexer each, which took the unit from 102,434 cells
    * - ``kn_mem``
      - 53,957
      - 6,559 flops, each with its enable logic: the tracked write lines (``u_wr.trk_line_q``, 2,688 flops, held once) with three line compares per entry, the forward copy register (520 flops) and the W spill register (576 flops). The W FIFO of 1,761 flops is gone, because W is now shown from the write-back RAM's read register, which with the per-partition byte counters in two fakeregfile_64x64 macros took the unit from 89,135 cells
