@@ -654,7 +654,7 @@ not been run since.
      - ``make gls-run GLS_RUN_UNIT=kn_ingress``
    * - ``kn_mshr_cam``
      - 30,391 (1)
-     - @CAMGLS@
+     - 124
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_mshr_cam``
    * - ``kn_mshr_issue``
