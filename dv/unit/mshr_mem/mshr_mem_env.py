@@ -118,6 +118,10 @@ class Op:
         self.answer = None
         self.t2 = None
         self.decision = None
+        # Uncorrectable ways that the tag pipe names in this op's T2 lookup,
+        # and whether the rebuilt way of its record is written in T4
+        self.repair_ways = None
+        self.repair_write = True
 
 
 class Env:
@@ -254,7 +258,7 @@ class Env:
                     and all(v is None for v in self.pipe.values())):
                 return
         for idx, entry in self.mshr.items():
-            state = int(self.dut.u_mshr.state_q[idx].value)
+            state = int(self.dut.u_mshr.u_issue.state_q[idx].value)
             self.dut._log.error("MSHR %d line %#x state %d model %s", idx, entry["line"], state,
                                 {k: v for k, v in entry.items() if k != "ops"})
         for op in self.outstanding.values():
@@ -305,6 +309,8 @@ class Env:
         named = self.repair_rng.getrandbits(16) if self.repair_rng.random() < 0.5 else 0
         if self.repair_force is not None:
             self.dut.t2_repair_ways.value = self.repair_force
+        elif self.pipe[2] is not None and self.pipe[2].repair_ways is not None:
+            self.dut.t2_repair_ways.value = self.pipe[2].repair_ways
         else:
             self.dut.t2_repair_ways.value = named if self.pipe[2] is not None else 0
         self.dut.t4_repair_done.value = self.repair_t3 if self.repair_write else 0
@@ -320,7 +326,7 @@ class Env:
 
     def _phase_b(self):
         d = self.dut
-        self.repair_t2 = self.sig("t2_repair")
+        self.repair_t2 = self.sig("t2_repair") and (self.pipe[2] is None or self.pipe[2].repair_write)
         op = self.pipe[2]
         if op is not None:
             op.t2 = {

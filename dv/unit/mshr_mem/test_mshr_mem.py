@@ -18,6 +18,8 @@ SCENARIOS = [
     "test_reuse_period",
     "test_byte_counters",
     "test_repair_hold",
+    "test_repair_hold_reallocated",
+    "test_repair_hold_second_pass_no_write",
 ]
 
 
