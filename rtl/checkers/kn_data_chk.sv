@@ -25,6 +25,9 @@ module kn_data_chk
     input logic                    acc_lock_i,
     input logic [KN_SET_W_MAX-1:0] acc_set_i,
     input logic [    KN_WAY_W-1:0] acc_way_i,
+    input logic                    row_lock_i,
+    input logic [KN_SET_W_MAX-1:0] row_set_i,
+    input logic [    KN_WAY_W-1:0] row_way_i,
     input logic                    rd_lock_i,
     input logic [KN_SET_W_MAX-1:0] rd_set_i,
     input logic [    KN_WAY_W-1:0] rd_way_i,
@@ -89,6 +92,12 @@ module kn_data_chk
                      |-> !((bank_row_i[b] == acc_set_i[SET_W-1:KN_BANK_W])
                            && (bank_way_i[b] == acc_way_i)))
     else $error("bank %0d row accessed while its RMW is in the access stage", b);
+
+    a_row_lock_row_stage :
+    assert property ((bank_access_i[b] && row_lock_i && (row_set_i[KN_BANK_W-1:0] == KN_BANK_W'(b)))
+                     |-> !((bank_row_i[b] == row_set_i[SET_W-1:KN_BANK_W])
+                           && (bank_way_i[b] == row_way_i)))
+    else $error("bank %0d row accessed while its RMW is in the row stage", b);
 
     a_row_lock_read_stage :
     assert property ((bank_access_i[b] && rd_lock_i && (rd_set_i[KN_BANK_W-1:0] == KN_BANK_W'(b)))

@@ -1,10 +1,10 @@
 // Data array: four set-interleaved banks with read-modify-write, row locks,
 // fill merge, victim reads and the response FIFOs. An operation is issued from
 // its bank queue (or straight from T5 into an idle bank) into the bank command
-// register, reads the bank in the access stage and is checked in the read
-// stage; a read-modify-write then merges in the modify stage and loads its
-// write into the command register from the write stage. Fills and the writes
-// use the cycles a bank has free.
+// register, reads the bank in the access stage, waits in the bank row register
+// in the row stage and is checked in the read stage; a read-modify-write then
+// merges in the modify stage and loads its write into the command register
+// from the write stage. Fills and the writes use the cycles a bank has free.
 module kn_data
   import kn_pkg::*;
   import kn_data_pkg::*;
@@ -101,6 +101,9 @@ module kn_data
 
   logic acc_valid_q;
   kn_data_rd_t acc_q;
+  logic row_valid_q;
+  kn_data_rd_t row_q;
+  kn_wdata_t row_wdata_q;
   logic rd_valid_q;
   kn_data_rd_t rd_q;
   kn_wdata_t rd_wdata_q;
@@ -198,12 +201,14 @@ module kn_data
   logic [KN_RMW_STAGES-1:0] lock_valid;
   logic [KN_RMW_STAGES-1:0][KN_SET_W_MAX-1:0] lock_set;
   logic [KN_RMW_STAGES-1:0][KN_WAY_W-1:0] lock_way;
+  logic row_lock;
   logic rd_lock;
 
+  assign row_lock = row_valid_q && row_q.rmw;
   assign rd_lock = rd_valid_q && rd_q.rmw;
-  assign lock_valid = {wr_valid_q, mod_valid_q, rd_lock, acc_valid_q && acc_q.rmw};
-  assign lock_set = {wr_q.set, mod_q.op.set, rd_q.op.set, acc_q.op.set};
-  assign lock_way = {wr_q.way, mod_q.op.way, rd_q.op.way, acc_q.op.way};
+  assign lock_valid = {wr_valid_q, mod_valid_q, rd_lock, row_lock, acc_valid_q && acc_q.rmw};
+  assign lock_set = {wr_q.set, mod_q.op.set, rd_q.op.set, row_q.op.set, acc_q.op.set};
+  assign lock_way = {wr_q.way, mod_q.op.way, rd_q.op.way, row_q.op.way, acc_q.op.way};
 
   // Locks seen in T2: queued, in flight, and the operation in T5 that enters
   // its queue or the command register at the end of this cycle
@@ -261,10 +266,12 @@ module kn_data
   always_comb begin
     logic [2:0] err_flight;
     logic [2:0] fix_flight;
-    err_flight = 3'(acc_valid_q && acc_q.log_err) + 3'(rd_valid_q && rd_q.log_err);
-    fix_flight = 3'(acc_valid_q && acc_q.ask_fix) + 3'(rd_valid_q && rd_q.ask_fix);
-    err_room   = 32'(KN_ERR_FIFO_DEPTH) - 32'(err_count) > 32'(err_flight);
-    fix_room   = 32'(KN_FIX_FIFO_DEPTH) - 32'(fix_count) + 32'(!local_valid) > 32'(fix_flight);
+    err_flight = 3'(acc_valid_q && acc_q.log_err) + 3'(row_valid_q && row_q.log_err)
+        + 3'(rd_valid_q && rd_q.log_err);
+    fix_flight = 3'(acc_valid_q && acc_q.ask_fix) + 3'(row_valid_q && row_q.ask_fix)
+        + 3'(rd_valid_q && rd_q.ask_fix);
+    err_room = 32'(KN_ERR_FIFO_DEPTH) - 32'(err_count) > 32'(err_flight);
+    fix_room = 32'(KN_FIX_FIFO_DEPTH) - 32'(fix_count) + 32'(!local_valid) > 32'(fix_flight);
   end
 
   kn_data_issue #(
@@ -375,22 +382,42 @@ module kn_data
   end
 
   // ---------------------------------------------------------------------------
+  // Row stage: the bank row register loads the row read in the access stage
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= acc_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_valid_q) begin
+      row_q <= acc_q;
+    end
+    if (acc_valid_q && ((acc_q.dop == KN_DOP_RMW) || (acc_q.dop == KN_DOP_WRITE_AROUND))) begin
+      row_wdata_q <= ingress_data_wdb_rd_data_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Read stage
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= acc_valid_q;
+      rd_valid_q <= row_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (acc_valid_q) begin
-      rd_q <= acc_q;
+    if (row_valid_q) begin
+      rd_q <= row_q;
     end
-    if (acc_valid_q && ((acc_q.dop == KN_DOP_RMW) || (acc_q.dop == KN_DOP_WRITE_AROUND))) begin
-      rd_wdata_q <= ingress_data_wdb_rd_data_i;
+    if (row_valid_q && ((row_q.dop == KN_DOP_RMW) || (row_q.dop == KN_DOP_WRITE_AROUND))) begin
+      rd_wdata_q <= row_wdata_q;
     end
   end
 

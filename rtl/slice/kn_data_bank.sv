@@ -1,10 +1,10 @@
 // One data bank: the in-order queue of tag-pipe operations to the bank, the
 // bank command register and the rows, kept as one 1RW sub-array per way so
-// that a powered-down way is never enabled. The access decided in one cycle is
-// registered here and reaches the RAM pins in the next, so no arbitration
-// path ends at a macro. The queue is searched by row for the RMW locks
-// reported in T2 and for fills that must not pass an older access to their
-// row.
+// that a powered-down way is never enabled. A command decided in one cycle
+// reaches the RAM pins from a register in the next, and the row read is
+// registered behind the way select, so the macros have flops on both sides. The queue
+// is searched by row for the RMW locks reported in T2 and for fills that must
+// not pass an older access to their row.
 module kn_data_bank
   import kn_pkg::*;
 #(
@@ -174,6 +174,8 @@ module kn_data_bank
   // Way sub-arrays
   logic [KN_WAYS-1:0][KN_ROW_W-1:0] way_rdata;
   logic [KN_WAY_W-1:0] read_way_q;
+  logic row_load_q;
+  logic [KN_ROW_W-1:0] row_q;
 
   for (genvar w = 0; w < KN_WAYS; w++) begin : g_way
     kn_ram_1rw #(
@@ -198,6 +200,21 @@ module kn_data_bank
     end
   end
 
-  assign rdata_o = way_rdata[read_way_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_load_q <= 1'b0;
+    end else begin
+      row_load_q <= cmd_access_q && !cmd_write_q;
+    end
+  end
+
+  // Row register; the ECC check runs from it in the next cycle
+  always_ff @(posedge clk_i) begin
+    if (row_load_q) begin
+      row_q <= way_rdata[read_way_q];
+    end
+  end
+
+  assign rdata_o = row_q;
 
 endmodule

@@ -27,8 +27,8 @@ module kn_data_issue
     output logic        [KN_BANKS-1:0] push_o,
     output logic        [KN_BANKS-1:0] pop_o,
 
-    // Rows locked by the read-modify-writes in the access, read, modify and
-    // write stages
+    // Rows locked by the read-modify-writes in the access, row, read, modify
+    // and write stages
     input logic [KN_RMW_STAGES-1:0]                   lock_valid_i,
     input logic [KN_RMW_STAGES-1:0][KN_SET_W_MAX-1:0] lock_set_i,
     input logic [KN_RMW_STAGES-1:0][    KN_WAY_W-1:0] lock_way_i,

@@ -10,9 +10,11 @@ package kn_data_pkg;
   localparam int unsigned KN_BANK_QUEUE_DEPTH = 8;
   localparam int unsigned KN_FILL_QUEUE_DEPTH = 4;
   localparam int unsigned KN_ERR_FIFO_DEPTH = 4;
-  // Stages whose read-modify-write locks its row: access, read, modify, write
-  localparam int unsigned KN_RMW_STAGES = 4;
-  localparam int unsigned KN_FIX_FIFO_DEPTH = 2;
+  // Stages whose read-modify-write locks its row: access, row, read, modify,
+  // write
+  localparam int unsigned KN_RMW_STAGES = 5;
+  // One entry for each read in the access, row and read stages
+  localparam int unsigned KN_FIX_FIFO_DEPTH = 3;
 
   // What the fill merge leaves behind once a list walk ends
   typedef enum logic [1:0] {

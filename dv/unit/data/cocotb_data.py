@@ -340,7 +340,7 @@ def rows(rng, count):
 @cocotb.test()
 async def test_hits(dut):
     """Full-line writes then read hits across banks and ways; the read hit
-    answers three cycles after its T5 issue."""
+    answers four cycles after its T5 issue."""
     tb = DataTb(dut, SEEDS["test_hits"])
     await tb.start()
     where = rows(tb.rng, 24)
@@ -362,7 +362,7 @@ async def test_hits(dut):
     await tb.idle(12)
     issue = tb.issue_cycle[id(op)]
     cycle = next(c for c, r in tb.rdata if r["slot"] == 100)
-    assert cycle - issue == 3, f"read hit answered {cycle - issue} cycles after T5"
+    assert cycle - issue == 4, f"read hit answered {cycle - issue} cycles after T5"
     dut._log.info("unloaded read hit: T5 in cycle %d, response flit valid in cycle %d", issue, cycle)
 
 
@@ -476,7 +476,7 @@ async def test_rmw_lock_victim(dut):
     assert tb.find_rsp(1, 3)["data"] == expect
     t5 = tb.issue_cycle[id(rmw)]
     locked = [c for c, ways in tb.locked_log if (ways >> w) & 1]
-    assert locked and min(locked) <= t5 and max(locked) >= t5 + 3, f"lock seen in {locked}, T5 {t5}"
+    assert locked and min(locked) <= t5 and max(locked) >= t5 + 4, f"lock seen in {locked}, T5 {t5}"
     (done_cycle, done_set), = tb.rmw_done
     assert done_set == s and max(locked) <= done_cycle
     assert tb.issue_cycle[id(vic)] == t5 + 1
@@ -901,8 +901,8 @@ async def test_hit_throughput(dut):
             tb.t5_sched[c + 5] = op
         last = tb.cycle + 5
         await tb.drain()
-        done = len([1 for c, _ in tb.rdata if first <= c <= last + 3])
-        done += len([1 for c, _ in tb.acks if first <= c <= last + 3])
+        done = len([1 for c, _ in tb.rdata if first <= c <= last + 4])
+        done += len([1 for c, _ in tb.acks if first <= c <= last + 4])
         rate = done / (last - first + 1)
         results[name] = rate
         dut._log.info("%s: %.3f lines per cycle, %d bubbles, %d replayed", name, rate, len(tb.bubbles),
