@@ -47,16 +47,6 @@ set_input_delay {*}$io_args -min $port_min $timed_inputs
 set_output_delay {*}$io_args -max $port_max [all_outputs]
 set_output_delay {*}$io_args -min [expr {-$port_min}] [all_outputs]
 
-# Read row of a data bank. Beyond rdata_o, kn_data selects the bank, checks and
-# corrects the row in kn_data_read and writes the answer into the response
-# FIFOs of kn_data_rsp, all in the same cycle. That logic takes 1,280 ps at the
-# slow corner (120 ps bank select, 919 ps to the acknowledgement of kn_data_read
-# and 241 ps into the acknowledgement FIFO), so the bank gets what is left of
-# the period rather than the 70% of the common budget.
-if {$::env(DESIGN_NAME) eq "kn_data_bank"} {
-  set_output_delay {*}$io_args -max 1280 [get_ports rdata_o*]
-}
-
 # Issue record of kn_data_issue. Beyond issue_rec_o, kn_data takes the row and
 # way of a read through the command select of kn_data_port into the command
 # registers of the four banks, where the way is decoded into way enables, and
