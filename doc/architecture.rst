@@ -67,7 +67,7 @@ An entry is taken out of a pair in arrival order. Every arriving flit is first r
 
 The request network carries headers on one lane and write data on another. The header buffers at a slice are its ingress queues, a read FIFO and a write FIFO for each source port. The data of a write, atomic or stash (512 bits and 64 strobes) goes into a two-line data buffer for that port at the slice. When ingress picks the request, its line is copied into the slice's 32-line write-data buffer (WDB) and the data credit goes back. Two lines per port are less than a credit round trip, so one port can only write one slice at half a line per cycle, but several ports together still give the slice one write per cycle. Because only the pick writes it, the WDB has a single writer and can be a RAM.
 
-The response network has a data lane, which carries read lines with their ROB slot and RRESP, and an acknowledge lane, which carries write acknowledgements with their tracker index, BRESP and the 64-bit atomic result. A front end reserved the ROB slot or tracker entry before sending the request, so it can always drain its response buffers, and R or B backpressure never reaches a slice. A slice may still have to wait while other slices are answering the same port, so each slice has a response FIFO of eight lines and eight acknowledgements (``KN_RSP_FIFO_DEPTH``), bypassed when empty. An entry is reserved in T4 and counted free again in the cycle after its response leaves, and T3 decides on the count of the cycle before, so on the hit path one entry serves one response every five cycles, or six when the operation waits one cycle in its bank queue. Eight entries therefore let a slice answer one line per cycle and still absorb a few cycles in which a port has no credit.
+The response network has a data lane, which carries read lines with their ROB slot and RRESP, and an acknowledge lane, which carries write acknowledgements with their tracker index, BRESP and the 64-bit atomic result. A front end reserved the ROB slot or tracker entry before sending the request, so it can always drain its response buffers, and R or B backpressure never reaches a slice. A slice may still have to wait while other slices are answering the same port, so each slice has a response FIFO of eight lines and eight acknowledgements (``KN_RSP_FIFO_DEPTH``), bypassed when empty. An entry is reserved in T4 and counted free again in the cycle after its response leaves, and T3 decides on the count of the cycle before, so on the hit path one entry serves one response every six cycles (T3, T4, T5 with the issue, access, row and read stages), or seven when the operation waits one cycle in its bank queue. Eight entries therefore let a slice answer one line per cycle and still absorb a cycle or two in which a port has no credit. The acknowledgement FIFO has the same loop for the partial write and atomic hits, which are acknowledged in the read stage, and its seven entries shown to T3 cover it too.
 
 The response FIFO is reserved in T4, but only by operations that are answered without waiting for a fill (hits, acknowledgements of writes, and answers of no-allocate misses served from the array). The fill merge takes an entry at the moment it produces each response, and it waits when the FIFO is full. While it waits, T4 reserves nothing, so hits replay and the merge gets the next free entry. Reserving for fills in T4 would tie up the entries for a whole memory round trip. One acknowledgement entry is kept for the merge, and T3 is shown at most seven. Without it, partial write hits queued behind one locked row can hold all eight entries while a walk waits for one at a merged write, and a walk that waits at a write holds off the WDB reads that those partial writes need to issue, so neither side would move. Read hits never read the WDB, so the line FIFO needs no such entry. The free counts that T3 sees are also capped by the room in the bank queues (see Fills).
 
@@ -212,7 +212,7 @@ Data array and ECC
 
 ``kn_data`` has four banks selected by set[1:0]. Each is a one-port RAM of 576-bit rows holding eight 64-bit granules and their eight check bytes, and each does one access per cycle. Every access is first loaded into the command register of its bank (row, way enables, write enable and write data), and only that register drives the RAM pins, so no queue head, lock compare or fill choice reaches a macro in the cycle in which it is decided. Operations from the tag pipeline execute in issue order within a bank, and fills and scrub reads use the cycles left over.
 
-One operation per cycle is issued into the shared access stage. It comes from the head of a bank queue or, when its bank queue is empty, straight from T5, so that an unloaded read hit loads the command register at the end of T5, reads the bank in the next cycle and is checked and answered in the cycle after, as the latency budget assumes. The T5 operation only takes a cycle that no queue head can use, and only if it does not read the WDB, so the WDB read port and the choice among the queue heads never wait for the T5 input. An operation that has to wait goes into its bank queue and costs one more cycle. The queue heads are judged on registered state apart from the T5 operation, and only a queue head can read the WDB, so the WDB read request does not depend on the T5 input at all. The WDB port is shared with the fill merge, which has priority, and an issue that reads the WDB waits whenever the merge walk holds a write or an atomic that may read it in that cycle.
+One operation per cycle is issued into the shared access stage. It comes from the head of a bank queue or, when its bank queue is empty, straight from T5, so that an unloaded read hit loads the command register at the end of T5, reads the bank in the next cycle, is registered at the bank output in the cycle after that and is checked and answered in the third cycle after T5, as the latency budget assumes. The T5 operation only takes a cycle that no queue head can use, and only if it does not read the WDB, so the WDB read port and the choice among the queue heads never wait for the T5 input. An operation that has to wait goes into its bank queue and costs one more cycle. The queue heads are judged on registered state apart from the T5 operation, and only a queue head can read the WDB, so the WDB read request does not depend on the T5 input at all. The WDB port is shared with the fill merge, which has priority, and an issue that reads the WDB waits whenever the merge walk holds a write or an atomic that may read it in that cycle.
 
 The fill write is chosen without looking at the operation issued in the same cycle. The oldest fill whose row is free and whose bank has no write in flight is picked, its line is encoded and loaded as the bank's write data, and the issued operation then only decides whether the write command goes. If the issued operation reads that bank, the fill waits a cycle, even when a younger fill could write another bank. Deciding the pick after the issue put the T5 input, the issue and the 576-bit line multiplexer and encoder in one path, which missed the 2.35 ns clock by 191 ps.
 
@@ -226,6 +226,8 @@ The fill write is chosen without looking at the operation issued in the same cyc
      - pick the operation (a queue head, the T5 operation or a local correction) and the fill write, and load the bank command registers
    * - access
      - the bank reads the row, and the WDB line of a partial write or write-around arrives
+   * - row
+     - the row is selected from its way and registered in ``kn_data_bank``, and the WDB line waits in a register beside it
    * - read
      - check and correct the row, answer reads, acknowledge partial write and atomic hits, copy victim and write-around lines toward ``kn_mem``, report errors
    * - modify
@@ -233,11 +235,13 @@ The fill write is chosen without looking at the operation issued in the same cyc
    * - write
      - encode the row and load the write into the bank command register
 
-A full-line write reads its WDB line at issue and loads its write in the next cycle. A partial write, an atomic and an ECC correction are read-modify-writes, which read the row, correct it, merge the bytes or run the ALU, encode it and write it back. The row (set and way) is locked from issue until the write stage has loaded the write, and every access to that row waits in its bank, fills and victim reads included. An access decided in a later cycle reaches the RAM after the write, so a victim read can never fall between the read and the write of an RMW. The locks are reported to T2 together with the RMWs still queued and the one in T5.
+Every bank read is registered at the RAM outputs, behind the way select, in the bank's row register, and the SECDED check starts from that register in the next cycle. Hit reads, victim and clean reads, the reads of read-modify-writes, scrub reads and the rereads of ECC corrections all take this path, so they all reach the read stage three cycles after issue. When the check ran in the cycle of the RAM read, one path went from the macros through the way and bank selects, the check and the correction into the response FIFOs, and the bank had too little of the cycle left at its output to close timing in layout. The register costs the unloaded read hit one cycle. The fill merge never reads a bank.
+
+A full-line write reads its WDB line at issue and loads its write in the next cycle. A partial write, an atomic and an ECC correction are read-modify-writes, which read the row, correct it, merge the bytes or run the ALU, encode it and write it back. The row (set and way) is locked from issue until the write stage has loaded the write (the access, row, read, modify and write stages, five cycles), and every access to that row waits in its bank, fills and victim reads included. An access decided in a later cycle reaches the RAM after the write, so a victim read can never fall between the read and the write of an RMW. The locks are reported to T2 together with the RMWs still queued and the one in T5.
 
 Each data granule is a 72-bit SECDED codeword (``kn_secded_enc``, ``kn_secded_dec``). A single-bit error is corrected in the data that is used and then written back by an ECC-correction RMW. The correction rereads the row when it runs, so a write that came in between is kept. A double-bit error returns SLVERR on every beat of the line request and is reported. The granule keeps failing until a write covers all of it. A partial write into it stores the merged bytes with check bits that always decode as uncorrectable (codeword bits 64 and 65 inverted from the correct check bits), so a corrupt granule never gets good ECC by accident. A victim read that finds such a granule writes the line back with that granule's strobes cleared.
 
-Errors are never dropped. A read that can report an error is issued only while the 4-entry event FIFO has an entry for it and for every such read already in the access and read stages. A read of a row that stays in the array (a read, a clean or a scrub) can also ask for a correction, and it is issued only while the 2-entry correction FIFO toward ingress and a one-entry local correction slot have room in the same way. Otherwise the read waits at its bank head. A request that finds the FIFO full goes into the local slot, which ``kn_data`` issues itself as an ECC-correction RMW ahead of the bank heads once the row is not locked and the bank is free. The local slot is needed because ingress takes correction requests only in pick slots that ``kn_data`` does not ask to leave empty. With the bank queues filled behind a waiting read, the correction FIFO would otherwise never drain. The checker asserts that no event and no request finds its FIFO full.
+Errors are never dropped. A read that can report an error is issued only while the 4-entry event FIFO has an entry for it and for every such read already in the access, row and read stages. A read of a row that stays in the array (a read, a clean or a scrub) can also ask for a correction, and it is issued only while the 3-entry correction FIFO toward ingress and a one-entry local correction slot have room in the same way. Every read hit asks for a correction, so these four entries are what lets a read issue in every cycle while three are in flight. Otherwise the read waits at its bank head. A request that finds the FIFO full goes into the local slot, which ``kn_data`` issues itself as an ECC-correction RMW ahead of the bank heads once the row is not locked and the bank is free. The local slot is needed because ingress takes correction requests only in pick slots that ``kn_data`` does not ask to leave empty. With the bank queues filled behind a waiting read, the correction FIFO would otherwise never drain. The checker asserts that no event and no request finds its FIFO full.
 
 Tag entries use the same kind of code over the payload valid, dirty, stash, partition and tag, in that order from bit 0, followed by seven check bits. A correctable tag error is fixed in T1 for the lookup and written back in T4 by the operation that found it. An uncorrectable one makes the operation return SLVERR, invalidates the way and is reported, except in a pending way, which is repaired from its MSHR. The repair is built in T2, one way per pass through the pipeline. T2 names its uncorrectable ways to ``kn_mshr``, which returns the record of the lowest pending one, and T3 receives the rebuilt entry in place of the one read. T3 replaces it only with a write of the operation in T4, and the rebuilt entry is written back in T4 whatever the operation's outcome.
 
@@ -343,15 +347,18 @@ An unloaded read hit, counting from the AR handshake in cycle 0, goes as follows
      - bank read
    * - 10
      - data
-     - ECC correction, register the response flit
+     - row registered at the bank output
    * - 11
-     - dist
-     - flit arrives, is granted to its port and lands in the bypass register
+     - data
+     - ECC correction, register the response flit
    * - 12
      - dist
-     - ROB bypass into the R output register, RVALID in cycle 13
+     - flit arrives, is granted to its port and lands in the bypass register
+   * - 13
+     - dist
+     - ROB bypass into the R output register, RVALID in cycle 14
 
-This leaves one cycle of margin against the limit, so no stage can be added on this path.
+This meets the limit of 14 cycles with no margin, so no unit may add a cycle to this path.
 
 Throughput
 ----------

@@ -215,7 +215,8 @@ module kn_gls_unit (
       row = test_row[i];
       way = test_way[i];
       @(negedge clk_i) access = 1'b0;
-      @(negedge clk_i);
+      // Command register, RAM, then the row register
+      repeat (2) @(negedge clk_i);
       check(rdata === pattern(i), $sformatf(
             "row %0d way %0d read %h", test_row[i], test_way[i], rdata));
     end
