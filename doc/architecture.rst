@@ -241,7 +241,7 @@ A full-line write reads its WDB line at issue and loads its write in the next cy
 
 Each data granule is a 72-bit SECDED codeword (``kn_secded_enc``, ``kn_secded_dec``). A single-bit error is corrected in the data that is used and then written back by an ECC-correction RMW. The correction rereads the row when it runs, so a write that came in between is kept. A double-bit error returns SLVERR on every beat of the line request and is reported. The granule keeps failing until a write covers all of it. A partial write into it stores the merged bytes with check bits that always decode as uncorrectable (codeword bits 64 and 65 inverted from the correct check bits), so a corrupt granule never gets good ECC by accident. A victim read that finds such a granule writes the line back with that granule's strobes cleared.
 
-Errors are never dropped. A read that can report an error is issued only while the 4-entry event FIFO has an entry for it and for every such read already in the access, row and read stages. A read of a row that stays in the array (a read, a clean or a scrub) can also ask for a correction, and it is issued only while the 3-entry correction FIFO toward ingress and a one-entry local correction slot have room in the same way. Every read hit asks for a correction, so these four entries are what lets a read issue in every cycle while three are in flight. Otherwise the read waits at its bank head. A request that finds the FIFO full goes into the local slot, which ``kn_data`` issues itself as an ECC-correction RMW ahead of the bank heads once the row is not locked and the bank is free. The local slot is needed because ingress takes correction requests only in pick slots that ``kn_data`` does not ask to leave empty. With the bank queues filled behind a waiting read, the correction FIFO would otherwise never drain. The checker asserts that no event and no request finds its FIFO full.
+Errors are never dropped. A read that can report an error is issued only while the 4-entry event FIFO has an entry for it and for every such read already in the access, row and read stages. A read of a row that stays in the array (a read, a clean or a scrub) can also ask for a correction, and it is issued only while the 4-entry correction FIFO toward ingress and a one-entry local correction slot have room in the same way. Every read hit asks for a correction, so the FIFO needs at least three entries to let a read issue in every cycle while three are in flight, and it has four. Otherwise the read waits at its bank head. A request that finds the FIFO full goes into the local slot, which ``kn_data`` issues itself as an ECC-correction RMW ahead of the bank heads once the row is not locked and the bank is free. The local slot is needed because ingress takes correction requests only in pick slots that ``kn_data`` does not ask to leave empty. With the bank queues filled behind a waiting read, the correction FIFO would otherwise never drain. The checker asserts that no event and no request finds its FIFO full.
 
 Tag entries use the same kind of code over the payload valid, dirty, stash, partition and tag, in that order from bit 0, followed by seven check bits. A correctable tag error is fixed in T1 for the lookup and written back in T4 by the operation that found it. An uncorrectable one makes the operation return SLVERR, invalidates the way and is reported, except in a pending way, which is repaired from its MSHR. The repair is built in T2, one way per pass through the pipeline. T2 names its uncorrectable ways to ``kn_mshr``, which returns the record of the lowest pending one, and T3 receives the rebuilt entry in place of the one read. T3 replaces it only with a write of the operation in T4, and the rebuilt entry is written back in T4 whatever the operation's outcome.
 

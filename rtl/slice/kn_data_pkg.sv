@@ -13,8 +13,8 @@ package kn_data_pkg;
   // Stages whose read-modify-write locks its row: access, row, read, modify,
   // write
   localparam int unsigned KN_RMW_STAGES = 5;
-  // One entry for each read in the access, row and read stages
-  localparam int unsigned KN_FIX_FIFO_DEPTH = 3;
+  // At least one entry for each read in the access, row and read stages
+  localparam int unsigned KN_FIX_FIFO_DEPTH = 4;
 
   // What the fill merge leaves behind once a list walk ends
   typedef enum logic [1:0] {
