@@ -671,6 +671,40 @@ The proposed change keeps every stage and moves the slow terms of the error flag
 
 The worst slack of the unit run fell from 402.6 to 271.0 ps on a T3 path from ``set_tag_we_t4_q`` through ``kn_tp_correct``, ``kn_repl`` and ``kn_tp_decide`` to ``set_alloc_way_t4_q``. None of those modules was changed, but they were mapped differently in the two runs (``kn_repl`` 3,102.0 and 3,075.3 um2, ``kn_tp_decide`` 816.9 and 789.6 um2). A second run of the current RTL gave an identical netlist, so the mapping is repeatable and shifts with a change elsewhere in the unit. We have not found out how. The path is the same logic in both runs, so its slack moved with the mapping and not with a change of logic. With the unit netlist of the current RTL put into ``kn_top``, the power-down path has -91.5 ps instead of -143.0 ps, which shows how far the mapping alone moves it. The tag-pipeline unit tests (``dv/unit/tagpipe``, 46 passed and the one strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), the maintenance unit tests (``dv/unit/maint``, 10 passed) and the top-level tests ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way`` passed with the change, and so did ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe``. The other unit and top-level tests, the proofs and layout were not run with it.
 
+Paths across the data array blocks
+==================================
+
+The first layouts of the data array blocks missed setup on paths that run through two or three blocks of ``kn_data`` in one cycle, where the block build times each end with a port budget that the real driver or receiver does not need. The boundary of a hardened block should have a flop on at least one side, and where it cannot without a cycle that a target cannot pay, the port gets the budget that ``make synth UNIT=kn_data SIZE=layout`` measures for it (*Synthesis and layout*, section "Constraints"). The three paths below were fixed that way. The figures are from the runs named in the last column on the RTL with the fixes, and none of the blocks has been laid out again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 26 10 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - state
+     - covering test or run
+   * - 1
+     - A read hit in the read stage. The row went from the bank macros through the way select of ``kn_data_bank``, the bank select of ``kn_data``, the SECDED check and correction of ``kn_data_read`` and into the response FIFOs of ``kn_data_rsp`` in one cycle. The bank was given a 1,280 ps output budget on ``rdata_o`` for it and its first layout still missed by 170.6 ps there after clock tree synthesis.
+     - timing failure
+     - ``kn_data_bank`` registers the row behind the way select, and the check runs from that register in a new row stage between the access and read stages. Every bank read takes that path (hits, victim and clean reads, RMW reads, scrub reads and the rereads of ECC corrections), and the fill merge reads no bank. The row lock covers the row stage, five stages in all, the event and correction FIFO room counts the reads in it, and the correction FIFO grows from two to four entries so that a read can still issue in every cycle. The unloaded read hit takes 14 cycles instead of 13, and a response FIFO entry is held for six cycles instead of five, which the eight entries still cover. The 1,280 ps budget of ``rdata_o`` is removed.
+     - fixed; not laid out again
+     - ``make synth UNIT=kn_data_bank SIZE=layout`` (609.1 ps of slack at 27,128 cells); ``test_data[test_hits]`` (answer four cycles after T5); ``test_data[test_rmw_lock_victim]`` and ``kn_data_chk.a_row_lock_row_stage``; ``test_hit_latency`` (LAT cycles); ``test_read_hits`` (RH) and ``test_hit_mix_strobed`` (MIX); ``make gls-run GLS_RUN_UNIT=kn_data_bank``
+   * - 2
+     - The feedthrough of ``kn_data_read`` from its row inputs through the granule decode to the acknowledgement outputs. The block build gave it 940 ps between the two common port budgets, synthesis met that by 22.5 ps, and the first layout left 68 ``ack_o`` outputs at -135.2 ps after clock tree synthesis.
+     - timing failure
+     - The row now comes from a register (fix 1). A register at either end of the read stage would add a cycle to the read hit, which has none left, so the read-stage inputs get the arrivals measured in ``kn_data``: 412 ps for ``row_i``, which also crosses the bank select, and 232 ps for the record, write data, valid and fill-queue flags. The outputs keep the common budget.
+     - fixed; not laid out again
+     - ``make synth UNIT=kn_data_read SIZE=layout`` (285.9 ps of slack, from ``row_i`` to ``ack_o``); ``make synth UNIT=kn_data SIZE=layout``; ``make gls-run GLS_RUN_UNIT=kn_data_read``
+   * - 3
+     - The row lock compares of ``kn_data_issue``. Its second layout missed by 1.3 ps at the slow corner on three ``bank_read_o`` outputs, whose paths start at ``lock_set_i`` and ``lock_way_i``. The block build times those with the 705 ps input budget, but ``kn_data`` drives them from its stage registers.
+     - timing failure
+     - ``lock_set_i`` and ``lock_way_i`` get 116 ps and ``lock_valid_i`` 292 ps, their arrivals in ``kn_data``. Registering them inside the block would need a copy of the five lock stages fed from its own issue, so the budget is the cheaper fix, and the lock logic is unchanged.
+     - fixed; not laid out again
+     - ``make synth UNIT=kn_data_issue SIZE=layout`` (34.4 ps of slack, now from the fill-queue inputs ``slot_set_i`` to ``issue_full_o``); ``make gls-run GLS_RUN_UNIT=kn_data_issue``
+
 Decisions
 =========
 

@@ -348,7 +348,7 @@ block, except the logic below, which no block holds yet.
    * - ``kn_mem``
      - the AR queue, the fill port with the forward copy register, and the error queues
    * - ``kn_data``
-     - the access, read, modify and write stage registers, the row locks, the write-data buffer port and the ``kn_amo_alu`` of the modify stage
+     - the access, row, read, modify and write stage registers, the row locks, the write-data buffer port and the ``kn_amo_alu`` of the modify stage
    * - ``kn_slice``
      - the error arbiter toward the register block
    * - ``kn_top``
@@ -428,12 +428,21 @@ Constraints
    * - reference of the port delays in a unit build
      - the clock at one of the unit's registers
      - the units on both sides of a port hang off one balanced tree, see below
-   * - output delay of ``rdata_o`` in ``kn_data_bank``, max
-     - 1,280 ps
-     - the read stage of ``kn_data`` behind the port, see below
    * - output delay of ``issue_rec_o`` in ``kn_data_issue``, max
      - 334 ps
      - the bank command select and registers behind the port, see below
+   * - input delay of ``lock_set_i`` and ``lock_way_i`` in ``kn_data_issue``, max
+     - 116 ps
+     - driven by the stage registers of ``kn_data``, see below
+   * - input delay of ``lock_valid_i`` in ``kn_data_issue``, max
+     - 292 ps
+     - driven by the stage valid and RMW flag registers of ``kn_data``, see below
+   * - input delay of ``row_i`` in ``kn_data_read``, max
+     - 412 ps
+     - driven by the bank row registers through the bank select, see below
+   * - input delay of ``rd_valid_i``, ``rd_i``, ``wdata_i``, ``slot_wb_i`` and ``slot_head_i`` in ``kn_data_read``, max
+     - 232 ps
+     - driven by registers of ``kn_data`` and ``kn_fill_merge``, see below
    * - ``rst_ni`` in ``kn_top``
      - false path
      - see below
@@ -456,25 +465,16 @@ setup and output hold by the same amount, so nothing is gained for free. The
 tree's skew between the reference pin and the other registers is left to the
 30 ps minimum delay. ``kn_top`` keeps the ideal edge at its ports.
 
-The read row of a data bank has a budget of its own. In ``kn_data`` the row
-leaving ``kn_data_bank`` on ``rdata_o`` goes through the bank select, the
-SECDED check and correction of ``kn_data_read`` and into the response FIFOs of
-``kn_data_rsp`` in the same cycle. At the slow corner that takes 1,280 ps,
-more than the 705 ps of the common budget: 919 ps from the row to the
-acknowledgement output of ``kn_data_read`` and 241 ps from there into the
-acknowledgement FIFO, both timed with OpenSTA on the netlists of ``make synth
-UNIT=kn_data_read SIZE=layout`` and ``make synth UNIT=kn_data_rsp
-SIZE=layout`` with the inputs at the clock edge, and about 120 ps for the
-4-to-1 bank select of 576 bits, mapped on its own. The bank therefore gets the
-1,070 ps that are left. We also looked at registering the row inside the bank.
-``kn_data_read`` has no input register that could move into the bank, so that
-register would be a new stage, adding a cycle to the unloaded read hit (13
-cycles against the limit of 14) and to the read answer of the data unit, which
-comes three cycles after T5. The bank meets the tighter budget after synthesis
-with 654 ps to spare, on the path from the way select register through the way
-multiplexer. We therefore attribute most of the setup fault of the first
-layout on ``rdata_o`` to the clock at the macros (section "Clock tree of
-kn_data_bank"), which a new layout still has to confirm.
+The read row of a data bank leaves the row register of ``kn_data_bank``, which
+loads it behind the way select in the cycle after the RAM read, and the SECDED
+check and correction of ``kn_data_read`` run from that register in the next
+cycle. ``rdata_o`` therefore has the common output budget. It used to have
+1,280 ps, because the check, the correction and the writes into the response
+FIFOs followed the RAM read in the same cycle, and the first layout of
+``kn_data_bank`` still missed by 170.6 ps on ``rdata_o`` after clock tree
+synthesis. The register costs every bank read one cycle, and the unloaded read
+hit takes 14 cycles, the limit of *Knighton-LLC interface*, section
+"Performance".
 
 The issue record of ``kn_data_issue`` has a budget of its own too, in the
 other direction. Behind ``issue_rec_o``, ``kn_data`` takes the row and way of
@@ -498,11 +498,32 @@ and ``issue_full_o`` and ``fill_write_o`` meet by only 5.7 and 10.8 ps. All of
 these paths start at the row lock inputs (``lock_set_i`` and ``lock_way_i``),
 which the block build times with the 705 ps input budget, while ``kn_data``
 drives them from its stage registers and they arrive there by 115 ps in the
-same synthesis. The block keeps the common budget at those inputs and is not
-signed off. The row and way then enter ``kn_data_port``
+same synthesis. Those inputs now have budgets of their own (below), and the
+block has not been laid out again. The row and way then enter ``kn_data_port``
 and ``kn_data_bank`` on inputs that their own builds time with the common
 705 ps input budget, although they arrive after the issue logic, so for this
 path only the ``kn_data`` synthesis and ``kn_top`` time the whole.
+
+Two more ports of the data unit get the arrival that their register drivers
+give in ``make synth UNIT=kn_data SIZE=layout``, measured at the slow corner
+with OpenSTA at the driver of each net that enters the block, without wire
+delay between the blocks. The row lock inputs of ``kn_data_issue`` come from
+the stage registers of ``kn_data``: ``lock_set_i`` and ``lock_way_i`` arrive
+by 115.7 ps and ``lock_valid_i``, the AND of each stage valid with its RMW
+flag, by 291.4 ps. They get 116 and 292 ps rather than 705 ps, which a
+register in ``kn_data_issue`` would not improve on, since it would need a copy
+of the five lock stages fed from the block's own issue. The read-stage inputs
+of ``kn_data_read`` come from registers as well. The row arrives by 411.5 ps,
+from the bank row registers through the 4-to-1 bank select of 576 bits, and
+the record, the write data, the read-stage valid and the fill-queue flags of
+``kn_fill_merge`` arrive by at most 231.6 ps, so these inputs get 412 and
+232 ps. Behind the block, the answers go into the response FIFOs of
+``kn_data_rsp`` and the corrected line into the modify stage register in the
+same cycle. A register at either end of that path would add a cycle to the
+read hit, which has none to spare, so its outputs keep the common budget and
+the feedthrough from the row to the acknowledgement (``ack_o``), which the
+common budget gave 940 ps and which missed by 135.2 ps in the first layout of
+the block, now has 1,233 ps.
 
 The one exception is the reset port of ``kn_top``. There ``rst_ni`` reaches
 only the reset synchronizer, which is cleared asynchronously and releases the
