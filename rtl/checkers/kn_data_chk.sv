@@ -209,8 +209,8 @@ module kn_data_chk
   assert property (merge_wdb_rd_i |-> wdb_rd_i)
   else $error("merge lost the WDB port");
 
-  // Fill starvation bound: a starved fill whose row is free is written within
-  // the three cycles its bank needs to finish the writes in flight
+  // Fill starvation bound: a starved fill whose row is free is written once
+  // the RMW writes in flight to its bank have loaded, at most one per stage
   for (genvar i = 0; i < KN_FILL_QUEUE_DEPTH; i++) begin : g_slot
     logic [3:0] ready_wait_q;
     logic written;
@@ -228,7 +228,7 @@ module kn_data_chk
     end
 
     a_starved_fill_written :
-    assert property (ready_wait_q <= 4'd4)
+    assert property (ready_wait_q <= 4'(KN_RMW_STAGES))
     else $error("starved fill in slot %0d not written", i);
   end
 
