@@ -691,7 +691,7 @@ The first layouts of the data array blocks missed setup on paths that run throug
      - timing failure
      - ``kn_data_bank`` registers the row behind the way select, and the check runs from that register in a new row stage between the access and read stages. Every bank read takes that path (hits, victim and clean reads, RMW reads, scrub reads and the rereads of ECC corrections), and the fill merge reads no bank. The row lock covers the row stage, five stages in all, the event and correction FIFO room counts the reads in it, and the correction FIFO grows from two to four entries so that a read can still issue in every cycle. The unloaded read hit takes 14 cycles instead of 13, and a response FIFO entry is held for six cycles instead of five, which the eight entries still cover. The 1,280 ps budget of ``rdata_o`` is removed.
      - fixed; not laid out again
-     - ``make synth UNIT=kn_data_bank SIZE=layout`` (609.1 ps of slack at 27,128 cells); ``test_data[test_hits]`` (answer four cycles after T5); ``test_data[test_rmw_lock_victim]`` and ``kn_data_chk.a_row_lock_row_stage``; ``test_hit_latency`` (LAT cycles); ``test_read_hits`` (RH) and ``test_hit_mix_strobed`` (MIX); ``make gls-run GLS_RUN_UNIT=kn_data_bank``
+     - ``make synth UNIT=kn_data_bank SIZE=layout`` (609.1 ps of slack at 27,128 cells); ``test_data[test_hits]`` (answer four cycles after T5); ``test_data[test_rmw_lock_victim]`` and ``kn_data_chk.a_row_lock_row_stage``; ``test_hit_latency`` (14 cycles); ``test_read_hits`` (1.000 lines per cycle) and ``test_hit_mix_strobed`` (0.905); ``make gls-run GLS_RUN_UNIT=kn_data_bank``
    * - 2
      - The feedthrough of ``kn_data_read`` from its row inputs through the granule decode to the acknowledgement outputs. The block build gave it 940 ps between the two common port budgets, synthesis met that by 22.5 ps, and the first layout left 68 ``ack_o`` outputs at -135.2 ps after clock tree synthesis.
      - timing failure
