@@ -2,9 +2,9 @@
 // bank command register and the rows, kept as one 1RW sub-array per way so
 // that a powered-down way is never enabled. A command decided in one cycle
 // reaches the RAM pins from a register in the next, and the row read is
-// registered behind the way select, so the macros have flops on both sides. The queue
-// is searched by row for the RMW locks reported in T2 and for fills that must
-// not pass an older access to their row.
+// registered behind the way select, so the macros have flops on both sides.
+// The queue is searched by row for the RMW locks reported in T2 and for fills
+// that must not pass an older access to their row.
 module kn_data_bank
   import kn_pkg::*;
 #(
