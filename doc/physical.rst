@@ -504,15 +504,19 @@ and ``kn_data_bank`` on inputs that their own builds time with the common
 705 ps input budget, although they arrive after the issue logic, so for this
 path only the ``kn_data`` synthesis and ``kn_top`` time the whole.
 
-Two more ports of the data unit get the arrival that their register drivers
+Inputs of two more data blocks get the arrival that their register drivers
 give in ``make synth UNIT=kn_data SIZE=layout``, measured at the slow corner
 with OpenSTA at the driver of each net that enters the block, without wire
 delay between the blocks. The row lock inputs of ``kn_data_issue`` come from
 the stage registers of ``kn_data``: ``lock_set_i`` and ``lock_way_i`` arrive
 by 115.7 ps and ``lock_valid_i``, the AND of each stage valid with its RMW
-flag, by 291.4 ps. They get 116 and 292 ps rather than 705 ps, which a
-register in ``kn_data_issue`` would not improve on, since it would need a copy
-of the five lock stages fed from the block's own issue. The read-stage inputs
+flag, by 291.4 ps. They get 116 and 292 ps rather than 705 ps. Registering
+them in ``kn_data_issue`` instead would take a copy of the five lock stages,
+fed from the block's own issue, so the budget is the cheaper fix. The block
+then meets the clock by 34.4 ps in ``make synth UNIT=kn_data_issue
+SIZE=layout``, on a path from the fill-queue inputs (``slot_set_i``), which
+keep the common budget although ``kn_fill_merge`` drives them from its
+registers. The read-stage inputs
 of ``kn_data_read`` come from registers as well. The row arrives by 411.5 ps,
 from the bank row registers through the 4-to-1 bank select of 576 bits, and
 the record, the write data, the read-stage valid and the fill-queue flags of
@@ -523,7 +527,8 @@ same cycle. A register at either end of that path would add a cycle to the
 read hit, which has none to spare, so its outputs keep the common budget and
 the feedthrough from the row to the acknowledgement (``ack_o``), which the
 common budget gave 940 ps and which missed by 135.2 ps in the first layout of
-the block, now has 1,233 ps.
+the block, now has 1,233 ps. ``make synth UNIT=kn_data_read SIZE=layout``
+meets it by 285.9 ps.
 
 The one exception is the reset port of ``kn_top``. There ``rst_ni`` reaches
 only the reset synchronizer, which is cleared asynchronously and releases the
