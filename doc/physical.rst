@@ -432,16 +432,16 @@ Constraints
      - 334 ps
      - the bank command select and registers behind the port, see below
    * - input delay of ``lock_set_i`` and ``lock_way_i`` in ``kn_data_issue``, max
-     - 116 ps
+     - 118 ps
      - driven by the stage registers of ``kn_data``, see below
    * - input delay of ``lock_valid_i`` in ``kn_data_issue``, max
-     - 292 ps
+     - 244 ps
      - driven by the stage valid and RMW flag registers of ``kn_data``, see below
    * - input delay of ``row_i`` in ``kn_data_read``, max
      - 412 ps
      - driven by the bank row registers through the bank select, see below
    * - input delay of ``rd_valid_i``, ``rd_i``, ``wdata_i``, ``slot_wb_i`` and ``slot_head_i`` in ``kn_data_read``, max
-     - 232 ps
+     - 236 ps
      - driven by registers of ``kn_data`` and ``kn_fill_merge``, see below
    * - ``rst_ni`` in ``kn_top``
      - false path
@@ -509,19 +509,19 @@ give in ``make synth UNIT=kn_data SIZE=layout``, measured at the slow corner
 with OpenSTA at the driver of each net that enters the block, without wire
 delay between the blocks. The row lock inputs of ``kn_data_issue`` come from
 the stage registers of ``kn_data``: ``lock_set_i`` and ``lock_way_i`` arrive
-by 115.7 ps and ``lock_valid_i``, the AND of each stage valid with its RMW
-flag, by 291.4 ps. They get 116 and 292 ps rather than 705 ps. Registering
+by 117.6 ps and ``lock_valid_i``, the AND of each stage valid with its RMW
+flag, by 243.4 ps. They get 118 and 244 ps rather than 705 ps. Registering
 them in ``kn_data_issue`` instead would take a copy of the five lock stages,
 fed from the block's own issue, so the budget is the cheaper fix. The block
 then meets the clock by 34.4 ps in ``make synth UNIT=kn_data_issue
 SIZE=layout``, on a path from the fill-queue inputs (``slot_set_i``), which
 keep the common budget although ``kn_fill_merge`` drives them from its
 registers. The read-stage inputs
-of ``kn_data_read`` come from registers as well. The row arrives by 411.5 ps,
+of ``kn_data_read`` come from registers as well. The row arrives by 411.4 ps,
 from the bank row registers through the 4-to-1 bank select of 576 bits, and
 the record, the write data, the read-stage valid and the fill-queue flags of
-``kn_fill_merge`` arrive by at most 231.6 ps, so these inputs get 412 and
-232 ps. Behind the block, the answers go into the response FIFOs of
+``kn_fill_merge`` arrive by at most 235.7 ps, so these inputs get 412 and
+236 ps. Behind the block, the answers go into the response FIFOs of
 ``kn_data_rsp`` and the corrected line into the modify stage register in the
 same cycle. A register at either end of that path would add a cycle to the
 read hit, which has none to spare, so its outputs keep the common budget and

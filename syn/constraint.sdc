@@ -66,21 +66,21 @@ if {$::env(DESIGN_NAME) eq "kn_data_issue"} {
 # the response FIFOs of kn_data_rsp and the corrected line into the modify
 # stage register, in the same cycle, and a register at either end would add a
 # cycle to the read hit, which already takes the 14 cycles of the latency
-# limit. In the synthesis of kn_data the row arrives by 411.5 ps at the slow
-# corner and the other inputs by 231.6 ps (the read-stage valid, which is
+# limit. In the synthesis of kn_data the row arrives by 411.4 ps at the slow
+# corner and the other inputs by 235.7 ps (the read-stage valid, which is
 # buffered for its fanout), so these inputs are given that rather than the
 # 705 ps of the common budget. The figures have no wires between the blocks.
 if {$::env(DESIGN_NAME) eq "kn_data_read"} {
   set_input_delay {*}$io_args -max 412 [get_ports row_i*]
-  set_input_delay {*}$io_args -max 232 [get_ports {rd_valid_i rd_i* wdata_i* slot_wb_i* slot_head_i*}]
+  set_input_delay {*}$io_args -max 236 [get_ports {rd_valid_i rd_i* wdata_i* slot_wb_i* slot_head_i*}]
 }
 
 # Row locks of kn_data_issue. kn_data drives lock_set_i and lock_way_i
 # straight from its access, row, read, modify and write stage registers, and
 # lock_valid_i through the AND of each stage valid with its RMW flag. In the
-# synthesis of kn_data they arrive by 115.7 ps and 291.4 ps at the slow corner,
+# synthesis of kn_data they arrive by 117.6 ps and 243.4 ps at the slow corner,
 # so they are given that rather than the 705 ps of the common budget.
 if {$::env(DESIGN_NAME) eq "kn_data_issue"} {
-  set_input_delay {*}$io_args -max 116 [get_ports {lock_set_i* lock_way_i*}]
-  set_input_delay {*}$io_args -max 292 [get_ports lock_valid_i*]
+  set_input_delay {*}$io_args -max 118 [get_ports {lock_set_i* lock_way_i*}]
+  set_input_delay {*}$io_args -max 244 [get_ports lock_valid_i*]
 }
