@@ -1343,7 +1343,8 @@ Worst paths
 
 The depth counts cells between the launching flop (or input port) and the
 capturing flop (or output port). Ports carry the 705 ps budget of the SDC,
-except ``rdata_o`` of ``kn_data_bank`` (1,280 ps, see "Constraints").
+except the ports of data blocks that have budgets of their own (see
+"Constraints").
 
 .. list-table::
    :header-rows: 1
@@ -1493,22 +1494,22 @@ except ``rdata_o`` of ``kn_data_bank`` (1,280 ps, see "Constraints").
      - slice 1 RAM ``raddr_in``
      - the same arbiters into the read address of the slice RAM
    * - ``kn_data``
-     - 153
-     - 21
+     - 172
+     - 19
      - ``mshr_data_sec_valid_i``
      - ``data_ingress_wdb_rd_o``
      - the merge walk's WDB request through the WDB port priority into the read request, a path from input to output that both port budgets share
    * - ``kn_data``
-     - 179
-     - 20
+     - 198
+     - 18
      - ``mshr_data_sec_valid_i``
      - ``data_ingress_wdb_free_o``
      - the same path into the line release
    * - ``kn_data``
-     - 493
-     - 41
+     - 472
+     - 45
      - ``u_merge.slot_line_q``
-     - bank 1 ``cmd_wdata_q``
+     - bank 0 ``cmd_wdata_q``
      - set of a waiting fill through the bank queue's row search, the fill pick, the slot line multiplexer and the row encoder into the bank write data (worst flop-to-flop path)
 
 Before the fill pick was made independent of the issue, ``kn_data`` with its
@@ -1516,8 +1517,12 @@ bank command registers missed the clock by 191 ps from ``tagpipe_data_op_t5_i``
 through the issue and the fill pick into the bank write data, and by 42 ps on
 the flop-to-flop path above. The read path after the macro (way and bank
 multiplexers, SECDED correction and the response or acknowledgement build)
-meets the clock in the same cycle with 625 ps to spare, so it needs no stage of
-its own and the unloaded read hit stays at 13 cycles.
+met the clock in the same cycle with 625 ps to spare in the synthesis of
+``kn_data``, but not in the layouts of ``kn_data_bank`` and ``kn_data_read``,
+so the row is now registered in the bank and checked in the next cycle, and
+the unloaded read hit takes 14 cycles. The ``kn_data`` rows above are from
+``make synth UNIT=kn_data SIZE=layout`` on that RTL (229,702 cells with 192
+macros, 171.8 ps of worst slack).
 
 Timing of kn_top
 ~~~~~~~~~~~~~~~~
