@@ -25,6 +25,9 @@ module kn_data_chk
     input logic                    acc_lock_i,
     input logic [KN_SET_W_MAX-1:0] acc_set_i,
     input logic [    KN_WAY_W-1:0] acc_way_i,
+    input logic                    row_lock_i,
+    input logic [KN_SET_W_MAX-1:0] row_set_i,
+    input logic [    KN_WAY_W-1:0] row_way_i,
     input logic                    rd_lock_i,
     input logic [KN_SET_W_MAX-1:0] rd_set_i,
     input logic [    KN_WAY_W-1:0] rd_way_i,
@@ -89,6 +92,12 @@ module kn_data_chk
                      |-> !((bank_row_i[b] == acc_set_i[SET_W-1:KN_BANK_W])
                            && (bank_way_i[b] == acc_way_i)))
     else $error("bank %0d row accessed while its RMW is in the access stage", b);
+
+    a_row_lock_row_stage :
+    assert property ((bank_access_i[b] && row_lock_i && (row_set_i[KN_BANK_W-1:0] == KN_BANK_W'(b)))
+                     |-> !((bank_row_i[b] == row_set_i[SET_W-1:KN_BANK_W])
+                           && (bank_way_i[b] == row_way_i)))
+    else $error("bank %0d row accessed while its RMW is in the row stage", b);
 
     a_row_lock_read_stage :
     assert property ((bank_access_i[b] && rd_lock_i && (rd_set_i[KN_BANK_W-1:0] == KN_BANK_W'(b)))
@@ -200,8 +209,8 @@ module kn_data_chk
   assert property (merge_wdb_rd_i |-> wdb_rd_i)
   else $error("merge lost the WDB port");
 
-  // Fill starvation bound: a starved fill whose row is free is written within
-  // the three cycles its bank needs to finish the writes in flight
+  // Fill starvation bound: a starved fill whose row is free is written once
+  // the RMW writes in flight to its bank have loaded, at most one per stage
   for (genvar i = 0; i < KN_FILL_QUEUE_DEPTH; i++) begin : g_slot
     logic [3:0] ready_wait_q;
     logic written;
@@ -219,7 +228,7 @@ module kn_data_chk
     end
 
     a_starved_fill_written :
-    assert property (ready_wait_q <= 4'd4)
+    assert property (ready_wait_q <= 4'(KN_RMW_STAGES))
     else $error("starved fill in slot %0d not written", i);
   end
 
