@@ -1,5 +1,5 @@
-// Bound checker of kn_repl: victim legality, counter bounds and the hit and
-// miss counts read by the monitors
+// Bound checker of kn_repl: victim legality, counter bounds, stash quota of
+// every partition and the hit and miss counts read by the monitors
 module kn_repl_chk
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
@@ -18,18 +18,16 @@ module kn_repl_chk
     input logic                         evict_t3_o,
     input logic         [ KN_WAY_W-1:0] way_t3_o,
 
-    input logic [ KN_PART_W-1:0]                 part_t2_i,
-    input logic [KN_QUOTA_W-1:0]                 stash_quota_t2_i,
-    input logic                                  stash_inc_t4_i,
-    input logic [ KN_PART_W-1:0]                 stash_inc_part_t4_i,
-    input logic                                  stash_dec1_t4_i,
-    input logic [ KN_PART_W-1:0]                 stash_dec1_part_t4_i,
+    input logic                                  part_wr_i,
+    input logic [ KN_PART_W-1:0]                 part_wr_idx_i,
+    input logic [KN_QUOTA_W-1:0]                 part_wr_stash_quota_i,
     input logic                                  occ_dec0_t4_i,
     input logic [ KN_PART_W-1:0]                 occ_dec0_part_t4_i,
     input logic                                  stash_dec0_t4_i,
     input logic [ KN_PART_W-1:0]                 stash_dec0_part_t4_i,
     input logic [  KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q,
     input logic [  KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_q,
+    input logic [  KN_PARTS-1:0][  KN_QUOTA_W:0] stash_room_q,
 
     input logic                         hit_t4_i,
     input logic                         miss_t4_i,
@@ -72,27 +70,47 @@ module kn_repl_chk
   assert property (@(posedge clk_i) disable iff (check_off)
       stash_dec0_t4_i |-> stash_occ_q[stash_dec0_part_t4_i] != '0);
 
-  // A stash of a partition never raises its own stash occupancy above the
-  // stash quota of its lookup. The pipe never stalls, so the quota read in
-  // T2 reaches T4 with its operation.
-  logic [KN_PART_W-1:0] part_t3, part_t4;
-  logic [KN_QUOTA_W-1:0] stash_quota_t3, stash_quota_t4;
-  logic stash_own_t4;
+  // Stash quotas as written, and as they stood a cycle earlier, when the
+  // operation now in T4 was decided in T3
+  logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_quota;
+  logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_quota_t3;
+  logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_last;
+  logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_quota_last;
 
-  always @(posedge clk_i) begin
-    part_t3 <= part_t2_i;
-    part_t4 <= part_t3;
-    stash_quota_t3 <= stash_quota_t2_i;
-    stash_quota_t4 <= stash_quota_t3;
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_quota <= '0;
+      stash_quota_t3 <= '0;
+      stash_occ_last <= '0;
+      stash_quota_last <= '0;
+    end else begin
+      if (part_wr_i) stash_quota[part_wr_idx_i] <= part_wr_stash_quota_i;
+      stash_quota_t3   <= stash_quota;
+      stash_occ_last   <= stash_occ_q;
+      stash_quota_last <= stash_quota_t3;
+    end
   end
 
-  assign stash_own_t4 = stash_inc_t4_i && (stash_inc_part_t4_i == part_t4)
-      && !(stash_dec0_t4_i && (stash_dec0_part_t4_i == part_t4))
-      && !(stash_dec1_t4_i && (stash_dec1_part_t4_i == part_t4));
+  // The stash occupancy of any partition rises only from below the stash
+  // quota that its T3 decision saw, whichever partition stashed. A lowered
+  // quota can leave the occupancy above it, but never raises it further.
+  for (genvar part = 0; part < KN_PARTS; part++) begin : g_stash
+    a_stash_within_quota :
+    assert property (@(posedge clk_i) disable iff (check_off)
+        stash_occ_q[part] > stash_occ_last[part] |-> stash_occ_last[part] < stash_quota_last[part])
+    else
+      $error(
+          "stash occupancy of partition %0d rose from %0d with stash quota %0d",
+          part,
+          stash_occ_last[part],
+          stash_quota_last[part]
+      );
 
-  a_stash_within_quota :
-  assert property (@(posedge clk_i) disable iff (check_off)
-      stash_own_t4 |-> stash_occ_q[part_t4] < stash_quota_t4);
+    // The headroom is the written stash quota less the stash occupancy
+    a_stash_room_matches :
+    assert property (@(posedge clk_i) disable iff (check_off)
+        stash_room_q[part] == ({1'b0, stash_quota[part]} - {1'b0, stash_occ_q[part]}));
+  end
 
   // Hit and miss counts against counters of the checker's own
   longint unsigned hits_model[KN_PARTS];

@@ -1,10 +1,11 @@
 // Replacement and partition accounting. It holds the partition table RAM,
-// the per-partition counters, the T2 quota compare, and the T3 victim choice
-// over the candidate ways with 2-bit RRIP and the quota rules (own lines only
-// at the quota, eviction of an own line without allocation above it or when
-// the mask has moved away). Hit and miss counts live in a RAM updated by a
-// read-modify-write behind T4; occupancy and stash occupancy stay in flops
-// because three partitions can change in one cycle.
+// the per-partition counters, the T2 quota compare, the T3 stash quota flags,
+// and the T3 victim choice over the candidate ways with 2-bit RRIP and the
+// quota rules (own lines only at the quota, eviction of an own line without
+// allocation above it or when the mask has moved away). Hit and miss counts
+// live in a RAM updated by a read-modify-write behind T4; occupancy, stash
+// occupancy and stash headroom stay in flops because three partitions can
+// change in one cycle.
 module kn_repl
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
@@ -14,12 +15,13 @@ module kn_repl
 
     // Partition table: write port (register block or initialization), read
     // in cycle P with data in T1
-    input  logic                        part_wr_i,
-    input  logic        [KN_PART_W-1:0] part_wr_idx_i,
-    input  kn_tp_part_t                 part_wr_row_i,
-    input  logic                        part_rd_i,
-    input  logic        [KN_PART_W-1:0] part_rd_idx_i,
-    output kn_tp_part_t                 part_rd_row_t1_o,
+    input  logic                         part_wr_i,
+    input  logic        [ KN_PART_W-1:0] part_wr_idx_i,
+    input  kn_tp_part_t                  part_wr_row_i,
+    input  logic        [KN_QUOTA_W-1:0] part_wr_stash_quota_i,
+    input  logic                         part_rd_i,
+    input  logic        [ KN_PART_W-1:0] part_rd_idx_i,
+    output kn_tp_part_t                  part_rd_row_t1_o,
 
     // Quota compare in T2. The pending counts are the increments of the
     // partition then in T3 and T4, counted as made, for each outcome of the
@@ -27,12 +29,9 @@ module kn_repl
     // operation's own commit record.
     input  logic [ KN_PART_W-1:0]      part_t2_i,
     input  logic [KN_QUOTA_W-1:0]      quota_t2_i,
-    input  logic [KN_QUOTA_W-1:0]      stash_quota_t2_i,
     input  logic [           1:0][1:0] pend_alloc_t2_i,
-    input  logic [           1:0][1:0] pend_stash_t2_i,
     output logic [           1:0]      at_quota_t2_o,
     output logic                       above_quota_t2_o,
-    output logic [           1:0]      stash_over_t2_o,
 
     // Victim choice in T3
     input  kn_tp_entry_t [     KN_WAYS-1:0] entry_t3_i,
@@ -50,6 +49,11 @@ module kn_repl
     output logic                            evict_t3_o,
     output logic         [    KN_WAY_W-1:0] way_t3_o,
     output logic         [KN_TP_RRIP_W-1:0] rrip_t3_o,
+
+    // Stash quota in T3, for the partition of each way and for the
+    // operation's own partition, with the commit now in T4 counted
+    output logic [KN_WAYS-1:0] stash_full_ways_t3_o,
+    output logic               stash_full_own_t3_o,
 
     // Counter updates in T4
     input logic                 occ_inc_t4_i,
@@ -97,6 +101,18 @@ module kn_repl
   logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q;
   logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_q;
 
+  // Stash headroom, the stash quota less the stash occupancy (signed). A
+  // stash hit is charged to the partition of its line, which can be any of
+  // the 64, so we keep the difference itself and T3 needs only a sign and
+  // zero test. A table write sets it from the new stash quota.
+  localparam int unsigned RoomW = KN_QUOTA_W + 1;
+
+  logic [KN_PARTS-1:0][RoomW-1:0] stash_room_q;
+  logic [RoomW-1:0] stash_room_written;
+  logic [KN_PARTS-1:0] stash_full_t3;
+
+  assign stash_room_written = {1'b0, part_wr_stash_quota_i} - {1'b0, stash_occ_q[part_wr_idx_i]};
+
   for (genvar part = 0; part < KN_PARTS; part++) begin : g_part
     logic [1:0] occ_up;
     logic [1:0] occ_down;
@@ -104,6 +120,11 @@ module kn_repl
     logic [1:0] stash_up;
     logic [1:0] stash_down;
     logic [1:0] stash_step;
+    logic room_write;
+    logic [RoomW-1:0] room_base;
+    logic room_negative;
+    logic room_low;
+    logic room_minus_one;
 
     assign occ_up = {1'b0, occ_inc_t4_i && (occ_inc_part_t4_i == part)};
     assign occ_down = 2'(occ_dec0_t4_i && (occ_dec0_part_t4_i == part))
@@ -130,6 +151,33 @@ module kn_repl
       end else if (stash_step != '0) begin
         stash_occ_q[part] <= stash_occ_q[part] + {{(KN_QUOTA_W - 2) {stash_step[1]}}, stash_step};
       end
+    end
+
+    // Headroom follows the counter, or restarts from a written quota
+    assign room_write = part_wr_i && (part_wr_idx_i == KN_PART_W'(part));
+    assign room_base  = room_write ? stash_room_written : stash_room_q[part];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stash_room_q[part] <= '0;
+      end else if (room_write || (stash_step != '0)) begin
+        stash_room_q[part] <= room_base - {{(RoomW - 2) {stash_step[1]}}, stash_step};
+      end
+    end
+
+    // At the stash quota once the commit in T4 is counted: the headroom is
+    // at most that commit's step (+1 to -2)
+    assign room_negative  = stash_room_q[part][RoomW-1];
+    assign room_low       = stash_room_q[part][RoomW-1:1] == '0;
+    assign room_minus_one = &stash_room_q[part];
+
+    always_comb begin
+      unique case (stash_step)
+        2'b01:   stash_full_t3[part] = room_negative || room_low;
+        2'b00:   stash_full_t3[part] = room_negative || (room_low && !stash_room_q[part][0]);
+        2'b11:   stash_full_t3[part] = room_negative;
+        default: stash_full_t3[part] = room_negative && !room_minus_one;
+      endcase
     end
   end
 
@@ -276,19 +324,25 @@ module kn_repl
 
   // Quota compare
   logic [1:0][KN_QUOTA_W:0] occ_counted;
-  logic [1:0][KN_QUOTA_W:0] stash_counted;
 
   always_comb begin
     for (int unsigned taken = 0; taken < 2; taken++) begin
-      occ_counted[taken] = {1'b0, occ_q[part_t2_i]} + (KN_QUOTA_W + 1)'(pend_alloc_t2_i[taken]);
-      stash_counted[taken] = {1'b0, stash_occ_q[part_t2_i]}
-          + (KN_QUOTA_W + 1)'(pend_stash_t2_i[taken]);
+      occ_counted[taken]   = {1'b0, occ_q[part_t2_i]} + (KN_QUOTA_W + 1)'(pend_alloc_t2_i[taken]);
       at_quota_t2_o[taken] = occ_counted[taken] >= {1'b0, quota_t2_i};
-      stash_over_t2_o[taken] = stash_counted[taken] >= {1'b0, stash_quota_t2_i};
     end
   end
 
   assign above_quota_t2_o = occ_q[part_t2_i] > quota_t2_i;
+
+  // Stash quota flags, selected in T3 by the partition of each way, next to
+  // the hit compare
+  always_comb begin
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      stash_full_ways_t3_o[way] = stash_full_t3[entry_t3_i[way].part];
+    end
+  end
+
+  assign stash_full_own_t3_o = stash_full_t3[part_t3_i];
 
   // Victim choice
   logic [KN_WAYS-1:0] valid;

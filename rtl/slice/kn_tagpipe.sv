@@ -142,11 +142,7 @@ module kn_tagpipe
   localparam int unsigned QueueCntW = $clog2(KN_REPLAY_DEPTH + 1);
   localparam int unsigned TAG_W = KN_LINE_W - SET_W;
   localparam logic [KN_QUOTA_W-1:0] LinesPerSlice = KN_QUOTA_W'(NUM_SETS * KN_WAYS);
-  localparam kn_tp_part_t PartDefault = '{
-      way_mask: '1,
-      quota: LinesPerSlice,
-      stash_quota: LinesPerSlice
-  };
+  localparam kn_tp_part_t PartDefault = '{way_mask: '1, quota: LinesPerSlice};
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Reads the set bits of an operation
@@ -296,28 +292,21 @@ module kn_tagpipe
   logic [KN_EXCL_MONS-1:0] mon_match_t2;
   logic [1:0] at_quota_t2;
   logic above_quota_t2;
-  logic [1:0] stash_over_t2;
   logic [1:0][1:0] pend_alloc_t2;
-  logic [1:0][1:0] pend_stash_t2;
   logic [KN_WAYS-1:0] hit_t3_q;
 
   // Increments of the partition in T4, and in T3 for the case that the
   // operation there makes one. Whether it does is known only from its commit
   // record, so both compares are registered and T3 picks one by the record
-  // then in T4. A stash hit raises the count of the line's own partition,
-  // which can differ from the stash's, so the stash case always adds one and
-  // T3 checks the partition of the increment.
+  // then in T4. The stash quota is not compared here but in T3 (kn_repl),
+  // because a stash hit is charged to the partition of its line.
   logic alloc_t3_t2;
   logic [1:0] alloc_t4_t2;
-  logic [1:0] stash_t4_t2;
 
   assign alloc_t3_t2 = t3_valid_q && kn_op_port(t3_op_q) && (t3_op_q.part == t2_op_q.part);
   assign alloc_t4_t2 = 2'(dec_t4_q.occ_inc && (dec_t4_q.occ_inc_part == t2_op_q.part));
-  assign stash_t4_t2 = 2'(dec_t4_q.stash_inc && (dec_t4_q.stash_inc_part == t2_op_q.part));
   assign pend_alloc_t2[0] = alloc_t4_t2;
   assign pend_alloc_t2[1] = alloc_t4_t2 + 2'(alloc_t3_t2);
-  assign pend_stash_t2[0] = stash_t4_t2;
-  assign pend_stash_t2[1] = stash_t4_t2 + 2'd1;
 
   // Ways a victim may come from, found in T2 so that T3 only removes the way
   // that the operation then in T4 allocates
@@ -411,7 +400,6 @@ module kn_tagpipe
       .maint_cmd_i         (maint_tagpipe_cmd_i),
       .entry_i             (rebuilt_t2),
       .way_off_i           (way_off),
-      .stash_over_i        (stash_over_t2[0]),
       .t4_valid_i          (t4_valid_q),
       .op_t4_i             (t4_op_q),
       .dec_t4_i            (dec_t4_q),
@@ -475,7 +463,6 @@ module kn_tagpipe
   /* verilator lint_on UNUSEDSIGNAL */
   logic [1:0] at_quota_t3_q;
   logic above_quota_t3_q;
-  logic stash_over_t3_q;
   logic older_ahead_t4_q;
   logic same_line_t4_q;
   logic same_set_t4_q;
@@ -499,7 +486,6 @@ module kn_tagpipe
     part_row_t3_q <= part_row_t2_q;
     at_quota_t3_q <= at_quota_t2;
     above_quota_t3_q <= above_quota_t2;
-    stash_over_t3_q <= stash_over_t2[1];
     older_ahead_t4_q <= !t2_op_q.replayed
         || (t3_op_q.replayed && queue_older[queue_flight_slot[1]][queue_flight_slot[2]]);
     same_line_t4_q <= t3_valid_q && same_line(t3_op_q, t2_op_q);
@@ -513,13 +499,10 @@ module kn_tagpipe
     prep_t3_q <= prep_t2;
   end
 
-  // Quota flags picked by the increment of the operation now in T4
+  // Quota flag picked by the increment of the operation now in T4
   logic at_quota_t3;
-  logic stash_over_t3;
 
   assign at_quota_t3 = at_quota_t3_q[dec_t4_q.occ_inc];
-  assign stash_over_t3 = stash_over_t3_q && dec_t4_q.stash_inc
-      && (dec_t4_q.stash_inc_part == t3_op_q.part);
 
   // T3: correction by the commit in T4, then the decision with victim choice
   // and exclusive check
@@ -530,6 +513,8 @@ module kn_tagpipe
   logic repl_evict;
   logic [KN_WAY_W-1:0] repl_way;
   logic [KN_TP_RRIP_W-1:0] repl_rrip_new;
+  logic [KN_WAYS-1:0] stash_full_ways_t3;
+  logic stash_full_own_t3;
   logic excl_ok_t3;
   logic mon_busy_t3;
   logic mon_pair_busy_t3;
@@ -631,7 +616,8 @@ module kn_tagpipe
       .valid_i           (t3_valid_q),
       .op_i              (t3_op_q),
       .prep_i            (prep_t3_q),
-      .stash_over_i      (stash_over_t3),
+      .stash_full_ways_i (stash_full_ways_t3),
+      .stash_full_own_i  (stash_full_own_t3),
       .entry_i           (repl_entry),
       .ce_i              (corr_ce),
       .ue_i              (corr_ue),
@@ -716,73 +702,72 @@ module kn_tagpipe
   logic part_wr;
   logic [KN_PART_W-1:0] part_wr_idx;
   kn_tp_part_t part_wr_row;
+  logic [KN_QUOTA_W-1:0] part_wr_stash_quota;
 
   always_comb begin
     part_wr = csr_part_wr_i;
     part_wr_idx = csr_part_wr_idx_i;
-    part_wr_row = '{
-        way_mask: csr_part_wr_cfg_i.way_mask,
-        quota: csr_part_wr_cfg_i.quota,
-        stash_quota: csr_part_wr_cfg_i.stash_quota
-    };
+    part_wr_row = '{way_mask: csr_part_wr_cfg_i.way_mask, quota: csr_part_wr_cfg_i.quota};
+    part_wr_stash_quota = csr_part_wr_cfg_i.stash_quota;
     if (init_q) begin
       part_wr = {1'b0, init_count_q} < (InitW + 1)'(KN_PARTS);
       part_wr_idx = KN_PART_W'(init_count_q);
       part_wr_row = PartDefault;
+      part_wr_stash_quota = LinesPerSlice;
     end
   end
 
   kn_repl u_repl (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .part_wr_i           (part_wr),
-      .part_wr_idx_i       (part_wr_idx),
-      .part_wr_row_i       (part_wr_row),
-      .part_rd_i           (pick),
-      .part_rd_idx_i       (ingress_tagpipe_op_i.part),
-      .part_rd_row_t1_o    (part_row_t1),
-      .part_t2_i           (t2_op_q.part),
-      .quota_t2_i          (part_row_t2_q.quota),
-      .stash_quota_t2_i    (part_row_t2_q.stash_quota),
-      .pend_alloc_t2_i     (pend_alloc_t2),
-      .pend_stash_t2_i     (pend_stash_t2),
-      .at_quota_t2_o       (at_quota_t2),
-      .above_quota_t2_o    (above_quota_t2),
-      .stash_over_t2_o     (stash_over_t2),
-      .entry_t3_i          (repl_entry),
-      .rrip_t3_i           (repl_rrip),
-      .part_t3_i           (t3_op_q.part),
-      .way_mask_t3_i       (part_row_t3_q.way_mask),
-      .alloc_ways_i        (victim_ways_t3_q),
-      .pwr_down_i          (blocked_ways_t3_q),
-      .pending_t3_i        (repl_pending),
-      .at_quota_t3_i       (at_quota_t3),
-      .above_quota_t3_i    (above_quota_t3_q),
-      .need_clean_t3_i     (prep_t3_q.write || prep_t3_q.atomic),
-      .insert_rrpv_t3_i    (prep_t3_q.insert_rrpv),
-      .alloc_t3_o          (repl_alloc),
-      .evict_t3_o          (repl_evict),
-      .way_t3_o            (repl_way),
-      .rrip_t3_o           (repl_rrip_new),
-      .occ_inc_t4_i        (dec_t4_q.occ_inc),
-      .occ_inc_part_t4_i   (dec_t4_q.occ_inc_part),
-      .occ_dec0_t4_i       (dec_t4_q.occ_dec0),
-      .occ_dec0_part_t4_i  (dec_t4_q.occ_dec0_part),
-      .occ_dec1_t4_i       (dec_t4_q.occ_dec1),
-      .occ_dec1_part_t4_i  (dec_t4_q.occ_dec1_part),
-      .stash_inc_t4_i      (dec_t4_q.stash_inc),
-      .stash_inc_part_t4_i (dec_t4_q.stash_inc_part),
-      .stash_dec0_t4_i     (dec_t4_q.stash_dec0),
-      .stash_dec0_part_t4_i(dec_t4_q.stash_dec0_part),
-      .stash_dec1_t4_i     (dec_t4_q.stash_dec1),
-      .stash_dec1_part_t4_i(dec_t4_q.stash_dec1_part),
-      .hit_t4_i            (dec_t4_q.count_hit),
-      .miss_t4_i           (dec_t4_q.count_miss),
-      .count_part_t4_i     (t4_op_q.part),
-      .stat_req_i          (csr_stat_req_i),
-      .stat_req_info_i     (csr_stat_req_info_i),
-      .stat_valid_o        (repl_stat_valid),
-      .stat_data_o         (repl_stat_data)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .part_wr_i            (part_wr),
+      .part_wr_idx_i        (part_wr_idx),
+      .part_wr_row_i        (part_wr_row),
+      .part_wr_stash_quota_i(part_wr_stash_quota),
+      .part_rd_i            (pick),
+      .part_rd_idx_i        (ingress_tagpipe_op_i.part),
+      .part_rd_row_t1_o     (part_row_t1),
+      .part_t2_i            (t2_op_q.part),
+      .quota_t2_i           (part_row_t2_q.quota),
+      .pend_alloc_t2_i      (pend_alloc_t2),
+      .at_quota_t2_o        (at_quota_t2),
+      .above_quota_t2_o     (above_quota_t2),
+      .entry_t3_i           (repl_entry),
+      .rrip_t3_i            (repl_rrip),
+      .part_t3_i            (t3_op_q.part),
+      .way_mask_t3_i        (part_row_t3_q.way_mask),
+      .alloc_ways_i         (victim_ways_t3_q),
+      .pwr_down_i           (blocked_ways_t3_q),
+      .pending_t3_i         (repl_pending),
+      .at_quota_t3_i        (at_quota_t3),
+      .above_quota_t3_i     (above_quota_t3_q),
+      .need_clean_t3_i      (prep_t3_q.write || prep_t3_q.atomic),
+      .insert_rrpv_t3_i     (prep_t3_q.insert_rrpv),
+      .alloc_t3_o           (repl_alloc),
+      .evict_t3_o           (repl_evict),
+      .way_t3_o             (repl_way),
+      .rrip_t3_o            (repl_rrip_new),
+      .stash_full_ways_t3_o (stash_full_ways_t3),
+      .stash_full_own_t3_o  (stash_full_own_t3),
+      .occ_inc_t4_i         (dec_t4_q.occ_inc),
+      .occ_inc_part_t4_i    (dec_t4_q.occ_inc_part),
+      .occ_dec0_t4_i        (dec_t4_q.occ_dec0),
+      .occ_dec0_part_t4_i   (dec_t4_q.occ_dec0_part),
+      .occ_dec1_t4_i        (dec_t4_q.occ_dec1),
+      .occ_dec1_part_t4_i   (dec_t4_q.occ_dec1_part),
+      .stash_inc_t4_i       (dec_t4_q.stash_inc),
+      .stash_inc_part_t4_i  (dec_t4_q.stash_inc_part),
+      .stash_dec0_t4_i      (dec_t4_q.stash_dec0),
+      .stash_dec0_part_t4_i (dec_t4_q.stash_dec0_part),
+      .stash_dec1_t4_i      (dec_t4_q.stash_dec1),
+      .stash_dec1_part_t4_i (dec_t4_q.stash_dec1_part),
+      .hit_t4_i             (dec_t4_q.count_hit),
+      .miss_t4_i            (dec_t4_q.count_miss),
+      .count_part_t4_i      (t4_op_q.part),
+      .stat_req_i           (csr_stat_req_i),
+      .stat_req_info_i      (csr_stat_req_info_i),
+      .stat_valid_o         (repl_stat_valid),
+      .stat_data_o          (repl_stat_data)
   );
 
   // Replay queue

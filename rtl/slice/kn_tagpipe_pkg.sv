@@ -31,11 +31,10 @@ package kn_tagpipe_pkg;
     kn_replay_e  cause;
   } kn_tp_replay_t;
 
-  // Partition table row
+  // Partition table row. The stash quota is kept in kn_repl as headroom.
   typedef struct packed {
     logic [KN_WAYS-1:0]    way_mask;
     logic [KN_QUOTA_W-1:0] quota;
-    logic [KN_QUOTA_W-1:0] stash_quota;
   } kn_tp_part_t;
 
   // Outcome of T3, registered into T4 and kept in T5 and T6 for the
@@ -128,7 +127,6 @@ package kn_tagpipe_pkg;
     // stash policy
     logic                 stash;
     logic                 alloc_wanted;
-    logic                 stash_set_ok;
     logic                 stash_clear_ok;
     // MSHR
     logic                 mshr_hit;

@@ -19,9 +19,10 @@ module kn_tp_decide
     input kn_tp_prep_t prep_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Stash quota reached once the stash increment of the operation now in
-    // T4 is counted, which the stash policy of T2 leaves out
-    input logic stash_over_i,
+    // Stash quota reached, with the commit now in T4 counted, by the
+    // partition of each way and by the operation's own partition (kn_repl)
+    input logic [KN_WAYS-1:0] stash_full_ways_i,
+    input logic               stash_full_own_i,
 
     // Corrected lookups
     input kn_tp_entry_t [     KN_WAYS-1:0] entry_i,
@@ -145,13 +146,15 @@ module kn_tp_decide
   assign hit_any   = (hit & ~ue_lost) != '0;
   assign hit_entry = entry[hit_way];
 
-  // Stash bit of a hit outside a pending line
+  // Stash bit of a hit outside a pending line. A stash hit is charged to the
+  // line's partition, so it is that partition's stash quota that counts.
   logic stash_hit;
   logic stash_set_bit;
   logic stash_clear_bit;
 
   assign stash_hit = hit_any && !mshr_hit;
-  assign stash_set_bit = stash_hit && prep_i.stash_set_ok && !stash_over_i && !hit_entry.stash;
+  assign stash_set_bit = stash_hit && prep_i.stash && !stash_full_ways_i[hit_way]
+      && !hit_entry.stash;
   assign stash_clear_bit = stash_hit && prep_i.stash_clear_ok && hit_entry.stash;
 
   // Request class
@@ -193,7 +196,7 @@ module kn_tp_decide
   assign maint_clean = prep_i.maint_clean;
   assign maint_inval = prep_i.maint_inval;
   assign excl_fail = write && op_i.excl && !excl_ok_i;
-  assign alloc_wanted = prep_i.alloc_wanted && !(prep_i.stash && stash_over_i);
+  assign alloc_wanted = prep_i.alloc_wanted && !(prep_i.stash && stash_full_own_i);
   assign act_way = op_i.by_way ? op_i.way : hit_way;
   assign act_entry = entry[act_way];
 

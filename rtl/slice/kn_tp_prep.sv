@@ -18,13 +18,12 @@ module kn_tp_prep
     input kn_maint_cmd_t maint_cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Tag entries of T2, ways off, and the partition's stash quota
-    // (only the entry of the operation's own way is read)
+    // Tag entries of T2 and ways off (only the entry of the operation's own
+    // way is read)
     /* verilator lint_off UNUSEDSIGNAL */
     input kn_tp_entry_t [KN_WAYS-1:0] entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         [KN_WAYS-1:0] way_off_i,
-    input logic                       stash_over_i,
 
     // Commit records now in T4 and T5, with the MSHR index of the one in T4,
     // of which a few fields are read
@@ -178,16 +177,13 @@ module kn_tp_prep
   // Stash policy
   logic stash;
   logic alloc_ok;
-  logic set_ok;
   logic clear_ok;
 
   kn_stash u_stash (
-      .op_t2_i        (op_i),
-      .stash_over_t2_i(stash_over_i),
-      .stash_t2_o     (stash),
-      .alloc_ok_t2_o  (alloc_ok),
-      .set_ok_t2_o    (set_ok),
-      .clear_ok_t2_o  (clear_ok)
+      .op_t2_i      (op_i),
+      .stash_t2_o   (stash),
+      .alloc_ok_t2_o(alloc_ok),
+      .clear_ok_t2_o(clear_ok)
   );
 
   // Walk command and the scope of the way named by a walk by set and way.
@@ -218,7 +214,6 @@ module kn_tp_prep
     prep_o.trk_room = trk_room;
     prep_o.stash = stash;
     prep_o.alloc_wanted = prep.write ? alloc_ok : !prep.no_alloc_hint;
-    prep_o.stash_set_ok = set_ok;
     prep_o.stash_clear_ok = clear_ok;
     prep_o.maint_scope = maint_cmd_i.scope;
     prep_o.maint_part = maint_cmd_i.part;

@@ -24,7 +24,8 @@ module kn_gls_unit (
   logic [KN_WAYS-1:0] mask_t3;
   logic [1:0] at_quota;
   logic above_quota;
-  logic [1:0] stash_over;
+  logic [KN_WAYS-1:0] stash_full_ways;
+  logic stash_full_own;
   logic alloc;
   logic evict;
   logic [KN_WAY_W-1:0] way;
@@ -45,17 +46,15 @@ module kn_gls_unit (
       .part_wr_i           (1'b0),
       .part_wr_idx_i       ('0),
       .part_wr_row_i       ('0),
+      .part_wr_stash_quota_i('0),
       .part_rd_i           (1'b0),
       .part_rd_idx_i       ('0),
       .part_rd_row_t1_o    (),
       .part_t2_i           (part_t2),
       .quota_t2_i          (quota_t2),
-      .stash_quota_t2_i    (KN_QUOTA_W'(1)),
       .pend_alloc_t2_i     ('0),
-      .pend_stash_t2_i     ('0),
       .at_quota_t2_o       (at_quota),
       .above_quota_t2_o    (above_quota),
-      .stash_over_t2_o     (stash_over),
       .entry_t3_i          ('0),
       .rrip_t3_i           ('0),
       .part_t3_i           (Part),
@@ -71,6 +70,8 @@ module kn_gls_unit (
       .evict_t3_o          (evict),
       .way_t3_o            (way),
       .rrip_t3_o           (),
+      .stash_full_ways_t3_o(stash_full_ways),
+      .stash_full_own_t3_o (stash_full_own),
       .occ_inc_t4_i        (occ_inc),
       .occ_inc_part_t4_i   (Part),
       .occ_dec0_t4_i       (1'b0),
@@ -92,7 +93,9 @@ module kn_gls_unit (
       .stat_data_o         ()
   );
 
-  assign control_o = 1024'({at_quota, above_quota, stash_over, alloc, evict, way, stat_valid});
+  assign control_o = 1024'({
+      at_quota, above_quota, stash_full_ways, stash_full_own, alloc, evict, way, stat_valid
+  });
 
   task automatic expect_quota(input logic [KN_QUOTA_W-1:0] quota, input logic at,
                               input logic above);

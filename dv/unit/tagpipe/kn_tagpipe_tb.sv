@@ -135,7 +135,12 @@ module kn_tagpipe_tb
     output logic                        dbg_t4_count_hit_o,
     output logic                        dbg_t4_count_miss_o,
     output logic        [  KN_WAYS-1:0] dbg_t4_tag_we_o,
-    output logic        [QueueCntW-1:0] dbg_queue_free_o
+    output logic                        dbg_t4_stash_inc_o,
+    output logic        [KN_PART_W-1:0] dbg_t4_stash_inc_part_o,
+    output logic        [QueueCntW-1:0] dbg_queue_free_o,
+
+    // Stash occupancy of every partition
+    output logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] dbg_stash_occ_o
 );
 
   localparam int unsigned QueueCntW = $clog2(KN_REPLAY_DEPTH + 1);
@@ -251,6 +256,9 @@ module kn_tagpipe_tb
   assign dbg_t4_count_hit_o = u_dut.dec_t4_q.count_hit;
   assign dbg_t4_count_miss_o = u_dut.dec_t4_q.count_miss;
   assign dbg_t4_tag_we_o = u_dut.dec_t4_q.tag_we;
+  assign dbg_t4_stash_inc_o = u_dut.dec_t4_q.stash_inc;
+  assign dbg_t4_stash_inc_part_o = u_dut.dec_t4_q.stash_inc_part;
   assign dbg_queue_free_o = u_dut.queue_free;
+  assign dbg_stash_occ_o = u_dut.u_repl.stash_occ_q;
 
 endmodule

@@ -368,6 +368,9 @@ class Env:
         if not self.match(expected, observed):
             self.fail(f"cycle {self.cycle} age {age} op {op['op']} line {op['line']:#x}: expected {expected}, "
                       f"observed {observed}")
+        if expected["stash_inc"] != observed["stash_inc"]:
+            self.fail(f"cycle {self.cycle} age {age} line {op['line']:#x}: stash occupancy raised for partition "
+                      f"{observed['stash_inc']}, reference {expected['stash_inc']}")
         if observed["dop"] is not None:
             if "data_line" in expected:
                 self.t5_line = (age, expected["data_line"])
@@ -401,6 +404,7 @@ class Env:
             out["count"] = "hit"
         elif bits(dut.dbg_t4_count_miss_o.value):
             out["count"] = "miss"
+        out["stash_inc"] = bits(dut.dbg_t4_stash_inc_part_o.value) if bits(dut.dbg_t4_stash_inc_o.value) else None
         return out
 
     @staticmethod

@@ -57,6 +57,9 @@ class Reference:
     def stash_occupancy(self, part):
         return sum(1 for s in self.tags for e in s if e is not None and e.part == part and e.stash)
 
+    def stash_full(self, part):
+        return self.stash_occupancy(part) >= self.parts[part].stash_quota
+
     def find(self, line):
         set_, tag = self.split(line)
         for way, entry in enumerate(self.tags[set_]):
@@ -132,7 +135,7 @@ class Reference:
         line = op["line"]
         set_, tag = self.split(line)
         exp = dict(mshr_alloc=None, append=None, mem_line=None, ack=None, rsp=False, dop=None, count=None,
-                   wdb_free=False)
+                   wdb_free=False, stash_inc=None)
         entries = self.tags[set_]
         pending = view["pending"]
 
@@ -199,7 +202,6 @@ class Reference:
         no_alloc_hint = op["hint"] == HINT["NO_ALLOC"]
         stash = write and op["io_port"] and op["stash"] and not no_alloc_hint
         part = op["part"]
-        stash_over = self.stash_occupancy(part) >= self.parts[part].stash_quota
         excl_fail = write and op["excl"] and not self.monitor_ok(op["port"], op["axi_id"], line)
         mshr = view["mshr"].get(line)
 
@@ -237,8 +239,11 @@ class Reference:
                 return exp
             entry.dirty = True
             self.monitor_clear(line)
-            if stash and not stash_over:
+            # A stash hit is charged to the line's partition, which keeps the
+            # line, and only while that partition is below its stash quota
+            if stash and not entry.stash and not self.stash_full(entry.part):
                 entry.stash = True
+                exp["stash_inc"] = entry.part
             if write and op["full_line"]:
                 exp["dop"] = ("WRITE_FULL", hit_way)
                 exp["ack"] = RESP["EXOKAY"] if op["excl"] else RESP["OKAY"]
@@ -248,7 +253,7 @@ class Reference:
 
         # Miss
         if write:
-            alloc_wanted = (stash and not stash_over) if op["io_port"] else not no_alloc_hint
+            alloc_wanted = (stash and not self.stash_full(part)) if op["io_port"] else not no_alloc_hint
         else:
             alloc_wanted = not no_alloc_hint
         choice, way = ("none", None)
@@ -271,6 +276,8 @@ class Reference:
                 exp["mem_line"] = (victim.tag << self.set_w) | set_
                 exp["data_line"] = exp["mem_line"]
             entries[way] = Line(tag, part, dirty=write or atomic, stash=stash)
+            if stash:
+                exp["stash_inc"] = part
             self.rrip[set_][way] = {HINT["RETAIN"]: 0, HINT["STREAM"]: 3}.get(op["hint"], 2)
             if write and op["full_line"]:
                 exp["ack"] = RESP["EXOKAY"] if op["excl"] else RESP["OKAY"]

@@ -12,6 +12,7 @@ NUM_SETS = kn_cases.load("unit_tagpipe")["sets"]
 
 @pytest.mark.parametrize("testcase", [
     "hit_miss_counts",
+    "stash_hits_onto_full_partition",
 ])
 def test_repl(testcase):
     kn_sim.run(
