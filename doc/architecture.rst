@@ -101,9 +101,9 @@ Tag pipeline
    * - T1
      - read the 16 tag way RAMs, the RRIP RAM and the partition table entry, and check and correct every way's tag with SECDED
    * - T2
-     - forward older tag and RRIP writes to the same set, compare tags, look up the MSHR (line and set), write-back and write-tracking tables, RMW row locks, replay queue and exclusive monitors and correct them by the commits in T4 and T5, compare occupancy with the quotas, find the ways a victim may come from, decode the request and apply the stash policy (``kn_stash``)
+     - forward older tag and RRIP writes to the same set, compare tags, look up the MSHR (line and set), write-back and write-tracking tables, RMW row locks, replay queue and exclusive monitors and correct them by the commits in T4 and T5, compare occupancy with the capacity quota, find the ways a victim may come from, decode the request and classify stashes (``kn_stash``)
    * - T3
-     - correct the lookups by the commit in T4, decide hit, miss, no-allocate or hazard, choose the victim (``kn_repl``) and make the exclusive check (``kn_atomic``)
+     - correct the lookups by the commit in T4, compare stash occupancy with the stash quota of each way's partition and of the request's own (``kn_repl``), decide hit, miss, no-allocate or hazard, choose the victim (``kn_repl``) and make the exclusive check (``kn_atomic``)
    * - T4
      - commit the tag and RRIP writes, occupancy, MSHR allocation or secondary append, write-back and write-tracking entries, monitor clears, response FIFO reservation, token charge and write acknowledgements
    * - T5
@@ -258,16 +258,20 @@ Replacement and partitions
 
 The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the first candidate with the highest RRPV, aging only the candidates. Every read or write hit sets RRPV to 0 unless it carries the no-allocate hint, and allocations insert at the RRPV of the allocation hint.
 
-Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask, capacity quota and stash quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state, and both parts take it in that cycle.
+Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask and capacity quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and the stash quota as a headroom counter per partition in flops (see Stashing). ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state, and both parts take it in that cycle.
 
-The hit and miss counts of a partition share a 96-bit row of a 64-entry RAM. The row of the operation in T4 is read in T4 and written back incremented in T5, and a second copy of the RAM, written alongside, answers the status bus. A read returns the old row when that row is written in the same cycle, so the last write is kept and forwarded to the next update and to a status answer for its partition. A status read therefore sees every count committed before the request, as it did when the counters were flops. Both copies are written to zero, one row per cycle, in the first 64 cycles after reset, within the tag initialization. The occupancy and stash occupancy counters stay in flops. One operation can change three partitions at once (its own allocation, its victim and a way lost to a tag error), so a RAM version needs three single-writer parts per counter, each read twice per cycle. At 64 x 16 bits each part stays below the macro size and would be built from flops anyway, with more cells than the 64 counters. The memory-byte counters are in ``kn_mem``.
+The hit and miss counts of a partition share a 96-bit row of a 64-entry RAM. The row of the operation in T4 is read in T4 and written back incremented in T5, and a second copy of the RAM, written alongside, answers the status bus. A read returns the old row when that row is written in the same cycle, so the last write is kept and forwarded to the next update and to a status answer for its partition. A status read therefore sees every count committed before the request, as it did when the counters were flops. Both copies are written to zero, one row per cycle, in the first 64 cycles after reset, within the tag initialization. The occupancy and stash occupancy counters stay in flops, and so do the stash headroom counters. One operation can change three partitions at once (its own allocation, its victim and a way lost to a tag error), so a RAM version needs three single-writer parts per counter, each read twice per cycle. At 64 x 16 bits each part stays below the macro size and would be built from flops anyway, with more cells than the 64 counters. The memory-byte counters are in ``kn_mem``.
 
 Quota enforcement needs one rule the original plan lacked. A partition at its quota may only replace its own lines, and replacing one with another does not lower its occupancy, so a lowered quota or a moved mask could leave a partition stuck with lines it can never shed. We therefore let a miss of a partition that is above its quota, or at its quota with none of its lines among the candidates but some in other ways of the set, evict one of its own lines in the set and then be served without allocation. The lowest own line outside the mask goes first, then the lowest inside it, with no aging. A write or atomic served without allocation in that case evicts only a clean own line, because an operation allocates at most one memory write and its write-around already takes it. Occupancy falls by one on each such miss until it reaches the quota.
 
 Stashing
 ========
 
-``kn_stash`` applies the stash policy in T2, and T3 applies its outcome to the hit entry. It compares the partition's stash occupancy with its stash quota in T2, the same way as the capacity quota, and decides whether a stash allocates (a full line without fetch, a partial line with fetch-merge) or goes to memory. ``kn_stash`` sees the compare without the operation in T3. When that operation's record in T4 then shows a stash increment for the same partition, T3 takes the second compare and withdraws the allocation or the new stash bit if it reaches the quota. A stash hit raises the count of the line's own partition, which need not be the stash's, so T3 compares the partition of that increment with its own. The stash bit is kept in the tag entry, set when a stash under quota writes the line and cleared by the first read hit from a core port. A stash to a pending line becomes a secondary like any write.
+``kn_stash`` decides in T2 whether a write is a stash and may allocate (a full line without fetch, a partial line with fetch-merge). The stash quota is applied in T3, because the partition that a stash charges is known only after the hit compare. A stash miss that allocates charges its own partition, and a stash hit charges the partition recorded in the line, which keeps the line. The stash bit is kept in the tag entry, set when a stash writes the line while the charged partition is below its stash quota, and cleared by the first read hit from a core port. A stash to a pending line becomes a secondary like any write and sets no stash bit.
+
+A hit can charge any of the 64 partitions, so we cannot read one quota from the partition RAM at the pick. ``kn_repl`` instead keeps a signed stash headroom per partition in flops, the stash quota less the stash occupancy. It moves with the stash occupancy counter in T4, and a table write sets it to the new stash quota less the occupancy that the counter will hold after that cycle. In T3 every partition's flag says whether its headroom is at most the net stash step of the commit in T4 (+1 to -2), which needs only the sign bit and a zero test of the upper bits. Each way then selects the flag of its own partition from the corrected T3 entry, and the decision takes the flag of the hit way for a stash hit and that of the request's partition for a stash miss. Both inputs are registered, the T4 step and the headroom, so the 64:1 selects run beside the hit compare and not after it. Every older commit is counted, the one in T4 included, and so are its decrements. For example, with a stash quota of 3 and three stashed lines, a core read hit that clears one bit in T4 lets the stash hit right behind it set a bit, and a third stash at distance 2 finds the partition at its quota again.
+
+The stash quota that applies is the one the headroom holds when the stash is in T3. A table write therefore takes effect for stashes that reach T3 in the cycle after it, including stashes picked before it. Lowering a stash quota clears no stash bit, and the headroom goes negative until stash lines leave or are read by a core port.
 
 Atomics and exclusives
 ======================

@@ -573,7 +573,7 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
      - Partition 1 has a stash occupancy of 1 and a stash quota of 2. A stash hit on a line that already carries the stash bit is in T3 while a stash miss of partition 1 to another line is in T2. The hit changes no occupancy, so the interface specification has the miss allocate with the stash bit. T2 counts the stash in T3 as an increment, the miss sees its partition at the quota and is written around. At distances 2 and 3 it allocates.
      - policy deviation
      - Fault, older than the split. Fixed. ``kn_repl`` compares the stash occupancy in T2 with and without one more stashed line, and ``kn_stash`` decides with the compare without it. When the record now in T4 shows that the operation ahead raised the stash occupancy of the same partition, T3 takes the compare with it, and ``kn_tp_decide`` withdraws the allocation or the new stash bit. The stash hit raises nothing, so the miss allocates with the stash bit at every distance. Because a stash hit raises the count of the line's partition, not the stash's, a stash of partition 1 that sets the bit on a line of partition 2 one cycle ahead of a stash miss of partition 2 was not counted at all before the fix, and that miss allocated beyond the stash quota of partition 2. T3 now compares the partition of the increment, so this case is covered too.
-     - fixed; open for a stash hit, which checks the quota of the stash's partition but raises the stash occupancy of the line's partition, so stash hits of other partitions can take a partition over its stash quota (found by reading, no test)
+     - fixed; the stash hit that is charged to another partition was left open and is case 16d
      - ``test_tagpipe_overlap[stash_quota_behind_stash_hit]`` and ``test_tagpipe_overlap[stash_quota_behind_other_partition_stash_hit]``, both failing on the RTL before the fix. ``kn_repl_chk.a_stash_within_quota`` checks the stash's own partition only.
    * - 16c
      - Partition 1 holds 2 lines of set 5 and has a quota of 3. A read with the no-allocate hint that misses is in T3 while a miss of partition 1 in set 5 is in T2. The occupancy is below the quota, so the specification has the miss allocate in the lowest invalid way (way 2). T2 counts the no-allocate miss as an allocation, the miss is treated as at its quota and replaces an own line (way 0). A read that joins the allocation in T4 ahead of it gives the same result, because T2 judges it by its uncorrected hit.
@@ -581,6 +581,12 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
      - Fault, older than the split. Fixed as for 16b, with the occupancy increment of the T4 record. The second compare in T2 counts every port operation of the partition in T3, hit or not, and the victim choice reads the flag that T3 picks by ``occ_inc``. The miss allocates way 2 behind both the no-allocate miss and the secondary.
      - fixed
      - ``test_tagpipe_overlap[quota_behind_non_allocating_miss]``
+   * - 16d
+     - Partition 2 is at its stash quota of 3. A stash of partition 1, which is below its own stash quota, hits a clean line of partition 2. T2 compares the stash occupancy and quota of partition 1, so the hit sets the stash bit and partition 2 holds 4 stashed lines. Each further stash of another partition onto its lines raises it again. ``kn_repl_chk.a_stash_within_quota`` checked the stashing partition only and stayed silent.
+     - stash quota exceeded
+     - Fault, found by reading the RTL against *Knighton-LLC interface*. Fixed. A stash is charged to the partition that owns the line after it, its own on a miss that allocates and the line's on a hit, and only that partition's stash quota counts. ``kn_repl`` keeps a signed stash headroom per partition in flops instead of the stash quota in the partition RAM. In T3 each way selects its partition's flag, with the net stash step of the commit in T4 counted, and ``kn_tp_decide`` takes the hit way's flag for a stash hit and the request partition's flag for a stash miss. The T2 stash compare is gone. ``kn_repl_chk.a_stash_within_quota`` now checks every partition: its stash occupancy rises only from below the stash quota that its T3 decision saw. ``a_stash_room_matches`` checks the headroom against the written quota.
+     - fixed
+     - ``test_repl[stash_hits_onto_full_partition]`` (stashes of partitions 1 and 3 onto the lines of partition 2 at spacings 0 to 4, occupancy sampled every cycle), which failed on the RTL before the fix with partition 2 at 5 stashed lines against a quota of 3. The tag-pipe testbench now checks the stash increment of every commit against the unit reference in all its tests.
    * - 17
      - An MSHR retires while a miss woken for it, or for a free entry, is in T3.
      - data corruption, hang

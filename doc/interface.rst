@@ -441,7 +441,7 @@ Two requests to one line always meet in the same slice, which serializes them. T
    * - atomic or exclusive access and a flush of its line
      - order free. An atomic that finds the line flushed fetches it again from memory and gives the same result. Monitors survive maintenance.
    * - partition table write and traffic
-     - requests picked by a slice after the write completes use the new entry, requests before it use the old one
+     - requests picked by a slice after the write completes use the new entry, requests before it use the old one. A stash in flight during the write may use either stash quota (see "Stashing").
    * - ECC correction and a write to the same line
      - order free, no write is lost. The correction rereads the line when it runs, so it writes back whatever the line holds then.
    * - way power-down and traffic
@@ -536,24 +536,32 @@ Stashing
 
 A write from an I/O port with the stash hint set (AWUSER[8]) and without the no-allocate hint is a stash. On a core port the hint is ignored and on an atomic it has no effect.
 
+A stash is charged to the partition that owns the line after the stash. On a miss that allocates, that is the stash's own partition (AxUSER), which the new line joins. On a hit it is the partition recorded in the line, because the line keeps its partition and way and does not move to the stashing partition. A stash sets a line's stash bit only while the stash occupancy of the charged partition is below that partition's stash quota. The stash quota of the stashing partition plays no part in a hit.
+
 .. list-table:: Stash policy
    :header-rows: 1
    :widths: 30 35 35
 
    * - case
-     - hit
-     - miss
-   * - stash occupancy below the stash quota
+     - hit (charged to the line's partition)
+     - miss (charged to the stash's partition)
+   * - charged partition below its stash quota
      - written, stash bit set
      - full line: allocated without a memory read. Partial: allocated with fetch-merge. The stash bit is set in both.
-   * - stash occupancy at or above the stash quota
-     - written, stash bit unchanged
+   * - charged partition at or above its stash quota
+     - written, stash bit left as it was
      - written around to memory
    * - I/O write without stash hint
      - written
      - written around to memory
 
-A stash that allocates also follows the victim rules above, and when it cannot allocate it is written around. A line keeps its stash bit until its first read hit from a core port, which clears it, or until it leaves the cache. Setting and clearing the stash bit changes the stash occupancy of the line's own partition. Lowering the stash quota never clears stash bits.
+A stash hit on a line whose stash bit is already set changes no counter and is written whatever the quotas. A stash hit on a line whose partition is at or above its stash quota is written and leaves the stash bit clear. So the partition whose stash occupancy is raised is always the partition whose stash quota was checked, and no partition's stash occupancy rises while it is at or above its stash quota.
+
+The stash occupancy compared is the one left by every request that the slice applied before the stash. Stashes of several partitions onto lines of one partition are therefore charged one after the other, in the order the slice applies them. For example, partition 2 has a stash quota of 3 and holds two stashed lines. Stashes of partitions 1 and 5 hit two clean lines of partition 2 back to back. The first sets its line's stash bit, the second leaves its line's bit clear, and the stash occupancy of partitions 1 and 5 does not change.
+
+A stash that allocates also follows the victim rules above, and when it cannot allocate it is written around. The stash quota is checked before the victim is chosen, so a stash miss of a partition at its stash quota is written around even when its victim would be one of that partition's stashed lines. A stash that joins a pending miss of its line (see "Requests that meet") sets no stash bit and changes no counter, so the line carries the stash bit only if the miss that allocated it was a stash.
+
+A line keeps its stash bit until its first read hit from a core port, which clears it, or until it leaves the cache. Clearing the bit lowers the stash occupancy of the line's partition. Lowering a stash quota never clears stash bits, so a partition can stay above a lowered stash quota until its stash lines are read by a core port or leave the cache, and none of its lines gets the stash bit meanwhile. A slice applies a stash quota write to the stashes that it decides after the write, which can include a stash picked a few cycles before it. A stash in flight when a partition table write completes may therefore be decided with the old or the new stash quota.
 
 Policy summary
 --------------

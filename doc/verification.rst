@@ -739,7 +739,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_replay_pick`` was added after that run and passed in the later ``.ci/run`` named there.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_replay_pick`` was added after that run and passed in the later ``.ci/run`` named there.
 
 .. list-table::
    :header-rows: 1
@@ -1021,6 +1021,10 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - NUM_SETS 16
      - random traffic of four partitions with monitor reads at every spacing, every count against the reference
      - passed
+   * - ``test_repl[stash_hits_onto_full_partition]``
+     - NUM_SETS 16
+     - stashes of partitions 1 and 3 hit the lines of partition 2 at its stash quota, back to back at spacings 0 to 4, then behind a core read that frees one place; the stash occupancy of every partition is sampled each cycle against its quota and each commit's stash increment against the reference
+     - passed in ``pytest -n 4 dv/unit/tagpipe``, after both runs named under Status
    * - ``test_replay_q[long_wait_keeps_line_order]``
      - NUM_SETS 16
      - a read waits while more than 2,047 new operations are picked, and a younger write to its line still commits after it
