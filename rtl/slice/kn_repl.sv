@@ -51,9 +51,12 @@ module kn_repl
     output logic         [KN_TP_RRIP_W-1:0] rrip_t3_o,
 
     // Stash quota in T3, for the partition of each way and for the
-    // operation's own partition, with the commit now in T4 counted
-    output logic [KN_WAYS-1:0] stash_full_ways_t3_o,
-    output logic               stash_full_own_t3_o,
+    // operation's own partition, with the commit now in T4 counted. The
+    // partitions come on ports of their own, apart from the victim choice.
+    input  logic [  KN_WAYS-1:0][KN_PART_W-1:0] stash_way_part_t3_i,
+    input  logic [KN_PART_W-1:0]                stash_part_t3_i,
+    output logic [  KN_WAYS-1:0]                stash_full_ways_t3_o,
+    output logic                                stash_full_own_t3_o,
 
     // Counter updates in T4
     input logic                 occ_inc_t4_i,
@@ -338,11 +341,11 @@ module kn_repl
   // the hit compare
   always_comb begin
     for (int unsigned way = 0; way < KN_WAYS; way++) begin
-      stash_full_ways_t3_o[way] = stash_full_t3[entry_t3_i[way].part];
+      stash_full_ways_t3_o[way] = stash_full_t3[stash_way_part_t3_i[way]];
     end
   end
 
-  assign stash_full_own_t3_o = stash_full_t3[part_t3_i];
+  assign stash_full_own_t3_o = stash_full_t3[stash_part_t3_i];
 
   // Victim choice
   logic [KN_WAYS-1:0] valid;

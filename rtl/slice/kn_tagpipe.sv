@@ -513,6 +513,7 @@ module kn_tagpipe
   logic repl_evict;
   logic [KN_WAY_W-1:0] repl_way;
   logic [KN_TP_RRIP_W-1:0] repl_rrip_new;
+  logic [KN_WAYS-1:0][KN_PART_W-1:0] stash_way_part_t3;
   logic [KN_WAYS-1:0] stash_full_ways_t3;
   logic stash_full_own_t3;
   logic excl_ok_t3;
@@ -696,6 +697,15 @@ module kn_tagpipe
       .valid_o          (mon_valid)
   );
 
+  // Partition of every way in T3 for the stash quota flags. We select it
+  // from the registered entries like kn_tp_correct does, so that the 64:1
+  // selects of kn_repl do not load the corrected entries of the victim choice.
+  always_comb begin
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      stash_way_part_t3[way] = set_tag_we_t4_q[way] ? entry_t4_q[way].part : entry_t3_q[way].part;
+    end
+  end
+
   // Partition table, counters and victim choice
   logic repl_stat_valid;
   logic [63:0] repl_stat_data;
@@ -747,6 +757,8 @@ module kn_tagpipe
       .evict_t3_o           (repl_evict),
       .way_t3_o             (repl_way),
       .rrip_t3_o            (repl_rrip_new),
+      .stash_way_part_t3_i  (stash_way_part_t3),
+      .stash_part_t3_i      (t3_op_q.part),
       .stash_full_ways_t3_o (stash_full_ways_t3),
       .stash_full_own_t3_o  (stash_full_own_t3),
       .occ_inc_t4_i         (dec_t4_q.occ_inc),

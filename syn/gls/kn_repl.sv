@@ -70,6 +70,8 @@ module kn_gls_unit (
       .evict_t3_o          (evict),
       .way_t3_o            (way),
       .rrip_t3_o           (),
+      .stash_way_part_t3_i ('0),
+      .stash_part_t3_i     (Part),
       .stash_full_ways_t3_o(stash_full_ways),
       .stash_full_own_t3_o (stash_full_own),
       .occ_inc_t4_i        (occ_inc),
