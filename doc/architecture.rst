@@ -111,7 +111,7 @@ Tag pipeline
 
 Each of the sixteen tag way RAMs is a 1R1W RAM holding one way of every set, with the tag, valid, dirty, stash bit and partition under one SECDED code. An operation writes only the ways it changes, so no write mask is needed, and reads never wait for writes. The RRIP state (two bits per way) is one 1R1W RAM without ECC, because a flipped bit only changes which line is replaced.
 
-T3 must see the effect of every older operation. The tables looked up in T2 do not yet hold the updates of the operations then in T3 and T4, which are in T4 and T5 when the lookup reaches T3. The commit record of the operation in T4 is already registered during the lookup, so ``kn_tp_prep`` applies it in T2, by line and set compare against the T2 operation, to the MSHR, write-back and write-tracking answers, the RMW locks, the order rule and the exclusive monitor lookup. The RMW issue of the operation in T5, which is in T6 when the lookup reaches T3, is applied to the locks in the same way. T3 then corrects every lookup by the one record that the lookup could not see, that of the operation now in T4. The tag, RRIP and pending-way writes of that operation are also registered as per-way selects for the set of the operation behind it, so T3 picks its corrected entries with flops instead of a set compare that fans out to every way. For example, an exclusive write in T3 fails if the operation in T4 writes its line, and a read in T2 becomes a secondary of the MSHR that the operation in T4 allocates. The quota compare uses the registered occupancy counters in T2, and the counters are written in T4. An increment of the partition in the T4 record is counted as made. Whether the operation in T3 will allocate is not known in T2, because a no-allocate miss, a read that becomes a secondary or a stash hit adds nothing, so T2 compares twice, once with its increment and once without, and registers both flags. T3 then picks one by the increment in that operation's own record, which is in T4 by then, in the same way as it picks the write-back and tracking room. This keeps the compare, the victim choice and the counter update out of one cycle, and T3 adds only a 2:1 select in front of the victim choice. For example, with a quota of 3 and two lines held, a miss right behind a no-allocate miss of its partition still allocates, while a miss right behind an allocating miss finds the partition at its quota.
+T3 must see the effect of every older operation. The tables looked up in T2 do not yet hold the updates of the operations then in T3 and T4, which are in T4 and T5 when the lookup reaches T3. The commit record of the operation in T4 is already registered during the lookup, so ``kn_tp_prep`` applies it in T2, by line and set compare against the T2 operation, to the MSHR, write-back and write-tracking answers, the RMW locks, the order rule and the exclusive monitor lookup. The RMW issue of the operation in T5, which is in T6 when the lookup reaches T3, is applied to the locks in the same way. T3 then corrects every lookup by the one record that the lookup could not see, that of the operation now in T4. The tag, RRIP and pending-way writes of that operation are also registered as per-way selects for the set of the operation behind it, so T3 picks its corrected entries with flops instead of a set compare that fans out to every way. For example, an exclusive write in T3 fails if the operation in T4 writes its line, and a read in T2 becomes a secondary of the MSHR that the operation in T4 allocates. The quota compare uses the registered occupancy counters in T2, and the counters are written in T4. ``kn_repl`` reads the counter of the T2 partition through an AND-OR select from a one-hot copy of that partition, which it registers from the pick index, because the pipe never stalls. An increment of the partition in the T4 record is counted as made. Whether the operation in T3 will allocate is not known in T2, because a no-allocate miss, a read that becomes a secondary or a stash hit adds nothing, so T2 compares twice, once with its increment and once without, and registers both flags. T3 then picks one by the increment in that operation's own record, which is in T4 by then, in the same way as it picks the write-back and tracking room. This keeps the compare, the victim choice and the counter update out of one cycle, and T3 adds only a 2:1 select in front of the victim choice. For example, with a quota of 3 and two lines held, a miss right behind a no-allocate miss of its partition still allocates, while a miss right behind an allocating miss finds the partition at its quota.
 
 T2 also prepares the parts of the decision that do not depend on the T4 correction and registers them for T3 as one record (``kn_tp_prep_t``). This record holds the request class, the stash policy, whether the secondary list is full before and after one more append, and the room in the write-back and tracking tables for each case of T3 (an allocation in T4 or not, an entry kept for an older waiter or not). It also holds the walk command and whether the way named by a walk by set and way is in its scope. T3 picks among these flags with the T4 record. It only reads a free count again for the MSHR (see below) and compares a scope again when the operation in T4 writes the named way. The walk command is read in T2, which is safe because ``kn_maint`` holds it from before the first walk operation until the last one has committed. The exclusive check is cut the same way. The T2 lookup applies the update then in the T4 slot, and T3 applies only the update in T4. A pair holds at most one monitor, because a set reuses the pair's own entry, so the entry that a set takes is the pair's entry when there is one and otherwise the first free or the oldest entry, which is found from flops. With this split the T3 cycle reads registered inputs apart from the MSHR free count and the response FIFO counts, and the longest T3 path is the victim choice followed by the decision.
 
@@ -258,9 +258,9 @@ Replacement and partitions
 
 The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the first candidate with the highest RRPV, aging only the candidates. Every read or write hit sets RRPV to 0 unless it carries the no-allocate hint, and allocations insert at the RRPV of the allocation hint.
 
-Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask and capacity quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and the stash quota as a headroom counter per partition in flops (see Stashing). ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state, and both parts take it in that cycle.
+Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask and capacity quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and every stash quota in flops beside its stash occupancy counter (see Stashing). ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state, and both parts take it in that cycle.
 
-The hit and miss counts of a partition share a 96-bit row of a 64-entry RAM. The row of the operation in T4 is read in T4 and written back incremented in T5, and a second copy of the RAM, written alongside, answers the status bus. A read returns the old row when that row is written in the same cycle, so the last write is kept and forwarded to the next update and to a status answer for its partition. A status read therefore sees every count committed before the request, as it did when the counters were flops. Both copies are written to zero, one row per cycle, in the first 64 cycles after reset, within the tag initialization. The occupancy and stash occupancy counters stay in flops, and so do the stash headroom counters. One operation can change three partitions at once (its own allocation, its victim and a way lost to a tag error), so a RAM version needs three single-writer parts per counter, each read twice per cycle. At 64 x 16 bits each part stays below the macro size and would be built from flops anyway, with more cells than the 64 counters. The memory-byte counters are in ``kn_mem``.
+The hit and miss counts of a partition share a 96-bit row of a 64-entry RAM. The row of the operation in T4 is read in T4 and written back incremented in T5, and a second copy of the RAM, written alongside, answers the status bus. A read returns the old row when that row is written in the same cycle, so the last write is kept and forwarded to the next update and to a status answer for its partition. A status read therefore sees every count committed before the request, as it did when the counters were flops. Both copies are written to zero, one row per cycle, in the first 64 cycles after reset, within the tag initialization. The occupancy and stash occupancy counters stay in flops. One operation can change three partitions at once (its own allocation, its victim and a way lost to a tag error), so a RAM version needs three single-writer parts per counter, each read twice per cycle. At 64 x 16 bits each part stays below the macro size and would be built from flops anyway, with more cells than the 64 counters. The memory-byte counters are in ``kn_mem``.
 
 Quota enforcement needs one rule the original plan lacked. A partition at its quota may only replace its own lines, and replacing one with another does not lower its occupancy, so a lowered quota or a moved mask could leave a partition stuck with lines it can never shed. We therefore let a miss of a partition that is above its quota, or at its quota with none of its lines among the candidates but some in other ways of the set, evict one of its own lines in the set and then be served without allocation. The lowest own line outside the mask goes first, then the lowest inside it, with no aging. A write or atomic served without allocation in that case evicts only a clean own line, because an operation allocates at most one memory write and its write-around already takes it. Occupancy falls by one on each such miss until it reaches the quota.
 
@@ -269,9 +269,9 @@ Stashing
 
 ``kn_stash`` decides in T2 whether a write is a stash and may allocate (a full line without fetch, a partial line with fetch-merge). The stash quota is applied in T3, because the partition that a stash charges is known only after the hit compare. A stash miss that allocates charges its own partition, and a stash hit charges the partition recorded in the line, which keeps the line. The stash bit is kept in the tag entry, set when a stash writes the line while the charged partition is below its stash quota, and cleared by the first read hit from a core port. A stash to a pending line becomes a secondary like any write and sets no stash bit.
 
-A hit can charge any of the 64 partitions, so we cannot read one quota from the partition RAM at the pick. ``kn_repl`` instead keeps a signed stash headroom per partition in flops, the stash quota less the stash occupancy. It moves with the stash occupancy counter in T4, and a table write sets it to the new stash quota less the occupancy that the counter will hold after that cycle. In T3 every partition's flag says whether its headroom is at most the net stash step of the commit in T4 (+1 to -2), which needs only the sign bit and a zero test of the upper bits. Each way then selects the flag of its own partition from the corrected T3 entry, and the decision takes the flag of the hit way for a stash hit and that of the request's partition for a stash miss. Both inputs are registered, the T4 step and the headroom, so the 64:1 selects run beside the hit compare and not after it. Every older commit is counted, the one in T4 included, and so are its decrements. For example, with a stash quota of 3 and three stashed lines, a core read hit that clears one bit in T4 lets the stash hit right behind it set a bit, and a third stash at distance 2 finds the partition at its quota again.
+A hit can charge any of the 64 partitions, so we cannot read one quota from the partition RAM at the pick. ``kn_repl`` instead keeps the 64 stash quotas in flops. In T3 it subtracts each partition's stash occupancy from its stash quota, both straight from flops, and flags every partition whose difference (the headroom) is at most the net stash step of the commit in T4 (+1 to -2), which needs only the sign bit and a zero test of the upper bits. ``kn_tp_decide`` selects the flag of each way's partition and takes the hit way's flag for a stash hit and the flag of the request's partition for a stash miss. The partition of a way comes from the registered T3 and T4 entries through the same select as in ``kn_tp_correct``, so the 64:1 selects run beside the hit compare and do not load the corrected entries that the victim choice reads. Every older commit is counted, the one in T4 included, and so are its decrements. For example, partition 2 has a stash quota of 3 and three stashed lines. A core read hit that clears one of their bits is in T4 while a stash hit on a clean line of partition 2 is in T3. The headroom is 0 and the step of the read is -1, so the stash sets its bit. A second such stash right behind it sees a headroom of 1 and the step +1 of the first, and leaves its bit clear.
 
-The stash quota that applies is the one the headroom holds when the stash is in T3. A table write therefore takes effect for stashes that reach T3 in the cycle after it, including stashes picked before it. Lowering a stash quota clears no stash bit, and the headroom goes negative until stash lines leave or are read by a core port.
+The stash quota that applies is the one held when the stash is in T3. A table write therefore takes effect for stashes that reach T3 in the cycle after it, including stashes picked before it. Lowering a stash quota clears no stash bit, and the headroom stays negative until stash lines leave or are read by a core port.
 
 Atomics and exclusives
 ======================

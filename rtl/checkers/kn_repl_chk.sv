@@ -27,7 +27,6 @@ module kn_repl_chk
     input logic [ KN_PART_W-1:0]                 stash_dec0_part_t4_i,
     input logic [  KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q,
     input logic [  KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_q,
-    input logic [  KN_PARTS-1:0][  KN_QUOTA_W:0] stash_room_q,
 
     input logic                         hit_t4_i,
     input logic                         miss_t4_i,
@@ -105,11 +104,6 @@ module kn_repl_chk
           stash_occ_last[part],
           stash_quota_last[part]
       );
-
-    // The headroom is the written stash quota less the stash occupancy
-    a_stash_room_matches :
-    assert property (@(posedge clk_i) disable iff (check_off)
-        stash_room_q[part] == ({1'b0, stash_quota[part]} - {1'b0, stash_occ_q[part]}));
   end
 
   // Hit and miss counts against counters of the checker's own

@@ -63,7 +63,6 @@ bind kn_repl kn_repl_chk u_kn_repl_chk (
     .stash_dec0_part_t4_i (stash_dec0_part_t4_i),
     .occ_q                (occ_q),
     .stash_occ_q          (stash_occ_q),
-    .stash_room_q         (stash_room_q),
     .hit_t4_i             (hit_t4_i),
     .miss_t4_i            (miss_t4_i),
     .count_part_t4_i      (count_part_t4_i),

@@ -1,11 +1,11 @@
 // Replacement and partition accounting. It holds the partition table RAM,
-// the per-partition counters, the T2 quota compare, the T3 stash quota flags,
-// and the T3 victim choice over the candidate ways with 2-bit RRIP and the
-// quota rules (own lines only at the quota, eviction of an own line without
-// allocation above it or when the mask has moved away). Hit and miss counts
-// live in a RAM updated by a read-modify-write behind T4; occupancy, stash
-// occupancy and stash headroom stay in flops because three partitions can
-// change in one cycle.
+// the per-partition counters and stash quotas, the T2 quota compare, the T3
+// stash quota flag of every partition, and the T3 victim choice over the
+// candidate ways with 2-bit RRIP and the quota rules (own lines only at the
+// quota, eviction of an own line without allocation above it or when the mask
+// has moved away). Hit and miss counts live in a RAM updated by a
+// read-modify-write behind T4; occupancy and stash occupancy stay in flops
+// because three partitions can change in one cycle.
 module kn_repl
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
@@ -23,11 +23,10 @@ module kn_repl
     input  logic        [ KN_PART_W-1:0] part_rd_idx_i,
     output kn_tp_part_t                  part_rd_row_t1_o,
 
-    // Quota compare in T2. The pending counts are the increments of the
-    // partition then in T3 and T4, counted as made, for each outcome of the
-    // operation in T3 (index 1: it increments). T3 picks one by that
-    // operation's own commit record.
-    input  logic [ KN_PART_W-1:0]      part_t2_i,
+    // Quota compare in T2, for the partition picked two cycles earlier. The
+    // pending counts are the increments of the partition then in T3 and T4,
+    // counted as made, for each outcome of the operation in T3 (index 1: it
+    // increments). T3 picks one by that operation's own commit record.
     input  logic [KN_QUOTA_W-1:0]      quota_t2_i,
     input  logic [           1:0][1:0] pend_alloc_t2_i,
     output logic [           1:0]      at_quota_t2_o,
@@ -50,13 +49,9 @@ module kn_repl
     output logic         [    KN_WAY_W-1:0] way_t3_o,
     output logic         [KN_TP_RRIP_W-1:0] rrip_t3_o,
 
-    // Stash quota in T3, for the partition of each way and for the
-    // operation's own partition, with the commit now in T4 counted. The
-    // partitions come on ports of their own, apart from the victim choice.
-    input  logic [  KN_WAYS-1:0][KN_PART_W-1:0] stash_way_part_t3_i,
-    input  logic [KN_PART_W-1:0]                stash_part_t3_i,
-    output logic [  KN_WAYS-1:0]                stash_full_ways_t3_o,
-    output logic                                stash_full_own_t3_o,
+    // Stash quota of every partition in T3, reached once the commit now in
+    // T4 is counted
+    output logic [KN_PARTS-1:0] stash_full_t3_o,
 
     // Counter updates in T4
     input logic                 occ_inc_t4_i,
@@ -104,17 +99,12 @@ module kn_repl
   logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q;
   logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_q;
 
-  // Stash headroom, the stash quota less the stash occupancy (signed). A
-  // stash hit is charged to the partition of its line, which can be any of
-  // the 64, so we keep the difference itself and T3 needs only a sign and
-  // zero test. A table write sets it from the new stash quota.
+  // Stash quotas. A stash hit is charged to the partition of its line, which
+  // can be any of the 64, so every stash quota is kept in flops beside its
+  // counter instead of in the partition RAM.
   localparam int unsigned RoomW = KN_QUOTA_W + 1;
 
-  logic [KN_PARTS-1:0][RoomW-1:0] stash_room_q;
-  logic [RoomW-1:0] stash_room_written;
-  logic [KN_PARTS-1:0] stash_full_t3;
-
-  assign stash_room_written = {1'b0, part_wr_stash_quota_i} - {1'b0, stash_occ_q[part_wr_idx_i]};
+  logic [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_quota_q;
 
   for (genvar part = 0; part < KN_PARTS; part++) begin : g_part
     logic [1:0] occ_up;
@@ -123,8 +113,7 @@ module kn_repl
     logic [1:0] stash_up;
     logic [1:0] stash_down;
     logic [1:0] stash_step;
-    logic room_write;
-    logic [RoomW-1:0] room_base;
+    logic [RoomW-1:0] room;
     logic room_negative;
     logic room_low;
     logic room_minus_one;
@@ -156,30 +145,29 @@ module kn_repl
       end
     end
 
-    // Headroom follows the counter, or restarts from a written quota
-    assign room_write = part_wr_i && (part_wr_idx_i == KN_PART_W'(part));
-    assign room_base  = room_write ? stash_room_written : stash_room_q[part];
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        stash_room_q[part] <= '0;
-      end else if (room_write || (stash_step != '0)) begin
-        stash_room_q[part] <= room_base - {{(RoomW - 2) {stash_step[1]}}, stash_step};
+        stash_quota_q[part] <= '0;
+      end else if (part_wr_i && (part_wr_idx_i == KN_PART_W'(part))) begin
+        stash_quota_q[part] <= part_wr_stash_quota_i;
       end
     end
 
-    // At the stash quota once the commit in T4 is counted: the headroom is
-    // at most that commit's step (+1 to -2)
-    assign room_negative  = stash_room_q[part][RoomW-1];
-    assign room_low       = stash_room_q[part][RoomW-1:1] == '0;
-    assign room_minus_one = &stash_room_q[part];
+    // At the stash quota once the commit in T4 is counted: the headroom (the
+    // stash quota less the stash occupancy, signed) is at most that commit's
+    // step (+1 to -2). Both operands are flops, so the subtract starts the
+    // cycle and only a sign and zero test follows.
+    assign room = {1'b0, stash_quota_q[part]} - {1'b0, stash_occ_q[part]};
+    assign room_negative = room[RoomW-1];
+    assign room_low = room[RoomW-1:1] == '0;
+    assign room_minus_one = &room;
 
     always_comb begin
       unique case (stash_step)
-        2'b01:   stash_full_t3[part] = room_negative || room_low;
-        2'b00:   stash_full_t3[part] = room_negative || (room_low && !stash_room_q[part][0]);
-        2'b11:   stash_full_t3[part] = room_negative;
-        default: stash_full_t3[part] = room_negative && !room_minus_one;
+        2'b01:   stash_full_t3_o[part] = room_negative || room_low;
+        2'b00:   stash_full_t3_o[part] = room_negative || (room_low && !room[0]);
+        2'b11:   stash_full_t3_o[part] = room_negative;
+        default: stash_full_t3_o[part] = room_negative && !room_minus_one;
       endcase
     end
   end
@@ -325,27 +313,32 @@ module kn_repl
   assign count_stat_row = (last_wr_q && (last_wr_part_q == count_stat_part_q))
       ? last_wr_row_q : count_stat_rd_row;
 
-  // Quota compare
+  // Quota compare. The pipe never stalls, so the operation in T2 is the one
+  // picked two cycles earlier. Its partition is kept one-hot, and the
+  // occupancy is read by an AND-OR select instead of a 64:1 multiplexer whose
+  // index would drive 16 x 32 loads.
+  logic [KN_PART_W-1:0] part_t1_q;
+  logic [KN_PARTS-1:0] part_t2_q;
+  logic [KN_QUOTA_W-1:0] occ_t2;
   logic [1:0][KN_QUOTA_W:0] occ_counted;
 
+  always_ff @(posedge clk_i) begin
+    part_t1_q <= part_rd_idx_i;
+    part_t2_q <= KN_PARTS'(1) << part_t1_q;
+  end
+
   always_comb begin
+    occ_t2 = '0;
+    for (int unsigned part = 0; part < KN_PARTS; part++) begin
+      occ_t2 = occ_t2 | (part_t2_q[part] ? occ_q[part] : '0);
+    end
     for (int unsigned taken = 0; taken < 2; taken++) begin
-      occ_counted[taken]   = {1'b0, occ_q[part_t2_i]} + (KN_QUOTA_W + 1)'(pend_alloc_t2_i[taken]);
+      occ_counted[taken]   = {1'b0, occ_t2} + (KN_QUOTA_W + 1)'(pend_alloc_t2_i[taken]);
       at_quota_t2_o[taken] = occ_counted[taken] >= {1'b0, quota_t2_i};
     end
   end
 
-  assign above_quota_t2_o = occ_q[part_t2_i] > quota_t2_i;
-
-  // Stash quota flags, selected in T3 by the partition of each way, next to
-  // the hit compare
-  always_comb begin
-    for (int unsigned way = 0; way < KN_WAYS; way++) begin
-      stash_full_ways_t3_o[way] = stash_full_t3[stash_way_part_t3_i[way]];
-    end
-  end
-
-  assign stash_full_own_t3_o = stash_full_t3[stash_part_t3_i];
+  assign above_quota_t2_o = occ_t2 > quota_t2_i;
 
   // Victim choice
   logic [KN_WAYS-1:0] valid;

@@ -514,8 +514,7 @@ module kn_tagpipe
   logic [KN_WAY_W-1:0] repl_way;
   logic [KN_TP_RRIP_W-1:0] repl_rrip_new;
   logic [KN_WAYS-1:0][KN_PART_W-1:0] stash_way_part_t3;
-  logic [KN_WAYS-1:0] stash_full_ways_t3;
-  logic stash_full_own_t3;
+  logic [KN_PARTS-1:0] stash_full_t3;
   logic excl_ok_t3;
   logic mon_busy_t3;
   logic mon_pair_busy_t3;
@@ -617,8 +616,8 @@ module kn_tagpipe
       .valid_i           (t3_valid_q),
       .op_i              (t3_op_q),
       .prep_i            (prep_t3_q),
-      .stash_full_ways_i (stash_full_ways_t3),
-      .stash_full_own_i  (stash_full_own_t3),
+      .stash_full_i      (stash_full_t3),
+      .stash_way_part_i  (stash_way_part_t3),
       .entry_i           (repl_entry),
       .ce_i              (corr_ce),
       .ue_i              (corr_ue),
@@ -699,7 +698,8 @@ module kn_tagpipe
 
   // Partition of every way in T3 for the stash quota flags. We select it
   // from the registered entries like kn_tp_correct does, so that the 64:1
-  // selects of kn_repl do not load the corrected entries of the victim choice.
+  // selects of kn_tp_decide do not load the corrected entries of the victim
+  // choice.
   always_comb begin
     for (int unsigned way = 0; way < KN_WAYS; way++) begin
       stash_way_part_t3[way] = set_tag_we_t4_q[way] ? entry_t4_q[way].part : entry_t3_q[way].part;
@@ -737,7 +737,6 @@ module kn_tagpipe
       .part_rd_i            (pick),
       .part_rd_idx_i        (ingress_tagpipe_op_i.part),
       .part_rd_row_t1_o     (part_row_t1),
-      .part_t2_i            (t2_op_q.part),
       .quota_t2_i           (part_row_t2_q.quota),
       .pend_alloc_t2_i      (pend_alloc_t2),
       .at_quota_t2_o        (at_quota_t2),
@@ -757,10 +756,7 @@ module kn_tagpipe
       .evict_t3_o           (repl_evict),
       .way_t3_o             (repl_way),
       .rrip_t3_o            (repl_rrip_new),
-      .stash_way_part_t3_i  (stash_way_part_t3),
-      .stash_part_t3_i      (t3_op_q.part),
-      .stash_full_ways_t3_o (stash_full_ways_t3),
-      .stash_full_own_t3_o  (stash_full_own_t3),
+      .stash_full_t3_o      (stash_full_t3),
       .occ_inc_t4_i         (dec_t4_q.occ_inc),
       .occ_inc_part_t4_i    (dec_t4_q.occ_inc_part),
       .occ_dec0_t4_i        (dec_t4_q.occ_dec0),

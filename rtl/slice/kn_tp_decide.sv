@@ -19,10 +19,11 @@ module kn_tp_decide
     input kn_tp_prep_t prep_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Stash quota reached, with the commit now in T4 counted, by the
-    // partition of each way and by the operation's own partition (kn_repl)
-    input logic [KN_WAYS-1:0] stash_full_ways_i,
-    input logic               stash_full_own_i,
+    // Stash quota reached by each partition, with the commit now in T4
+    // counted (kn_repl), and the partition of each way, taken from the
+    // registered entries apart from the corrected ones below
+    input logic [KN_PARTS-1:0]                stash_full_i,
+    input logic [ KN_WAYS-1:0][KN_PART_W-1:0] stash_way_part_i,
 
     // Corrected lookups
     input kn_tp_entry_t [     KN_WAYS-1:0] entry_i,
@@ -146,6 +147,15 @@ module kn_tp_decide
   assign hit_any   = (hit & ~ue_lost) != '0;
   assign hit_entry = entry[hit_way];
 
+  // Stash quota of each way's partition, selected beside the hit compare
+  logic [KN_WAYS-1:0] stash_full_way;
+
+  always_comb begin
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      stash_full_way[way] = stash_full_i[stash_way_part_i[way]];
+    end
+  end
+
   // Stash bit of a hit outside a pending line. A stash hit is charged to the
   // line's partition, so it is that partition's stash quota that counts.
   logic stash_hit;
@@ -153,8 +163,7 @@ module kn_tp_decide
   logic stash_clear_bit;
 
   assign stash_hit = hit_any && !mshr_hit;
-  assign stash_set_bit = stash_hit && prep_i.stash && !stash_full_ways_i[hit_way]
-      && !hit_entry.stash;
+  assign stash_set_bit = stash_hit && prep_i.stash && !stash_full_way[hit_way] && !hit_entry.stash;
   assign stash_clear_bit = stash_hit && prep_i.stash_clear_ok && hit_entry.stash;
 
   // Request class
@@ -196,7 +205,7 @@ module kn_tp_decide
   assign maint_clean = prep_i.maint_clean;
   assign maint_inval = prep_i.maint_inval;
   assign excl_fail = write && op_i.excl && !excl_ok_i;
-  assign alloc_wanted = prep_i.alloc_wanted && !(prep_i.stash && stash_full_own_i);
+  assign alloc_wanted = prep_i.alloc_wanted && !(prep_i.stash && stash_full_i[op_i.part]);
   assign act_way = op_i.by_way ? op_i.way : hit_way;
   assign act_entry = entry[act_way];
 

@@ -24,8 +24,7 @@ module kn_gls_unit (
   logic [KN_WAYS-1:0] mask_t3;
   logic [1:0] at_quota;
   logic above_quota;
-  logic [KN_WAYS-1:0] stash_full_ways;
-  logic stash_full_own;
+  logic [KN_PARTS-1:0] stash_full;
   logic alloc;
   logic evict;
   logic [KN_WAY_W-1:0] way;
@@ -35,7 +34,7 @@ module kn_gls_unit (
     done_o   = 1'b0;
     errors_o = 0;
     occ_inc  = 1'b0;
-    part_t2  = '0;
+    part_t2  = Part;
     quota_t2 = '0;
     mask_t3  = '0;
   end
@@ -48,9 +47,8 @@ module kn_gls_unit (
       .part_wr_row_i       ('0),
       .part_wr_stash_quota_i('0),
       .part_rd_i           (1'b0),
-      .part_rd_idx_i       ('0),
+      .part_rd_idx_i       (part_t2),
       .part_rd_row_t1_o    (),
-      .part_t2_i           (part_t2),
       .quota_t2_i          (quota_t2),
       .pend_alloc_t2_i     ('0),
       .at_quota_t2_o       (at_quota),
@@ -70,10 +68,7 @@ module kn_gls_unit (
       .evict_t3_o          (evict),
       .way_t3_o            (way),
       .rrip_t3_o           (),
-      .stash_way_part_t3_i ('0),
-      .stash_part_t3_i     (Part),
-      .stash_full_ways_t3_o(stash_full_ways),
-      .stash_full_own_t3_o (stash_full_own),
+      .stash_full_t3_o     (stash_full),
       .occ_inc_t4_i        (occ_inc),
       .occ_inc_part_t4_i   (Part),
       .occ_dec0_t4_i       (1'b0),
@@ -96,7 +91,7 @@ module kn_gls_unit (
   );
 
   assign control_o = 1024'({
-      at_quota, above_quota, stash_full_ways, stash_full_own, alloc, evict, way, stat_valid
+      at_quota, above_quota, stash_full, alloc, evict, way, stat_valid
   });
 
   task automatic expect_quota(input logic [KN_QUOTA_W-1:0] quota, input logic at,
