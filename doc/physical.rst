@@ -130,8 +130,8 @@ rule (macros from 4,096 bits on), these RAMs changed:
      - depth x width
      - before
      - now
-   * - ``kn_repl`` partition table
-     - 64 x 48
+   * - ``kn_repl`` partition table (the stash quotas are in flops)
+     - 64 x 32
      - flops
      - one fakeregfile_64x64
    * - ``kn_mem_stat`` lines, one per memory channel
@@ -575,7 +575,7 @@ fails.
      - the T2 matches, the T3 exclusive result and busy flags, and the monitor valids
      - 100 idle cycles with no monitor, then an exclusive read in T4, which must set one monitor that the next T2 lookup of its pair matches, then a write to its line, which must clear it
    * - ``kn_repl``
-     - the T2 quota flags, the T3 allocation, eviction and way, and the status valid
+     - the T2 quota flags, the T3 stash quota flags, allocation, eviction and way, and the status valid
      - 100 idle cycles, then three allocations counted for one partition, whose quota flags must follow quotas of 3, 4 and 2, then a victim choice among invalid ways of a mask, which must take the lowest way of the mask
    * - ``kn_mem_wr``
      - the T2 hits, both free counts, the line check, the forward valids, AWVALID, WVALID, BREADY, the freed pulses, the write error and the tracked lines
@@ -670,7 +670,7 @@ sources, so most of a first run is synthesis.
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_atomic``
    * - ``kn_repl``
-     - 25,109 (5)
+     - 36,853 (5)
      - 110
      - pass
      - ``make gls-run GLS_RUN_UNIT=kn_repl``
@@ -1151,9 +1151,9 @@ macros, so both are flops, twice the bits of the old table.
      - ``make synth UNIT=kn_atomic SIZE=layout``
    * - ``kn_repl``
      - ``kn_tagpipe``
-     - partition table, counters and victim choice
-     - 25,109 (5)
-     - 54.1
+     - partition table, counters, stash quotas and victim choice
+     - 36,853 (5)
+     - 115.7
      - not run
      - not run
      - not run
