@@ -586,7 +586,7 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
      - stash quota exceeded
      - Fault, found by reading the RTL against *Knighton-LLC interface*. Fixed. A stash is charged to the partition that owns the line after it, its own on a miss that allocates and the line's on a hit, and only that partition's stash quota counts. ``kn_repl`` keeps the 64 stash quotas in flops instead of the partition RAM and flags in T3 every partition at its stash quota, with the net stash step of the commit in T4 counted. ``kn_tp_decide`` selects the flag of each way's partition and takes the hit way's flag for a stash hit and the request partition's flag for a stash miss. The T2 stash compare is gone. ``kn_repl_chk.a_stash_within_quota`` now checks every partition: its stash occupancy rises only from below the stash quota that its T3 decision saw.
      - fixed
-     - ``test_repl[stash_hits_onto_full_partition]`` (stashes of partitions 1 and 3 onto the lines of partition 2 at spacings 0 to 4, occupancy sampled every cycle), which failed on the RTL before the fix with partition 2 at 5 stashed lines against a quota of 3. The tag-pipe testbench now checks the stash increment of every commit against the unit reference in all its tests.
+     - ``test_repl[stash_hits_onto_full_partition]`` (stashes of partitions 1 and 3 onto the lines of partition 2 at spacings 0 to 4, occupancy sampled every cycle), which failed on the RTL before the fix with partition 2 at 5 stashed lines against a quota of 3. The tag-pipe testbench now checks the stash increment of every commit against the unit reference in all its tests. ``make synth UNIT=kn_repl SIZE=layout`` gives 36,853 cells and 115.7 ps of slack, against 25,109 cells and 54.1 ps before.
    * - 17
      - An MSHR retires while a miss woken for it, or for a free entry, is in T3.
      - data corruption, hang

@@ -555,11 +555,11 @@ A stash is charged to the partition that owns the line after the stash. On a mis
      - written
      - written around to memory
 
-A stash hit on a line whose stash bit is already set changes no counter and is written whatever the quotas. A stash hit on a line whose partition is at or above its stash quota is written and leaves the stash bit clear. So the partition whose stash occupancy is raised is always the partition whose stash quota was checked, and no partition's stash occupancy rises while it is at or above its stash quota.
+A stash hit on a line whose stash bit is already set changes no stash occupancy and is written whatever the quotas. It still counts as a hit (see "Counters"). A stash hit on a line whose partition is at or above its stash quota is written and leaves the stash bit clear. So the partition whose stash occupancy is raised is always the partition whose stash quota was checked, and no partition's stash occupancy rises while it is at or above its stash quota.
 
 The stash occupancy compared is the one left by every request that the slice applied before the stash. Stashes of several partitions onto lines of one partition are therefore charged one after the other, in the order the slice applies them. For example, partition 2 has a stash quota of 3 and holds two stashed lines. Stashes of partitions 1 and 5 hit two clean lines of partition 2 back to back. The first sets its line's stash bit, the second leaves its line's bit clear, and the stash occupancy of partitions 1 and 5 does not change.
 
-A stash that allocates also follows the victim rules above, and when it cannot allocate it is written around. The stash quota is checked before the victim is chosen, so a stash miss of a partition at its stash quota is written around even when its victim would be one of that partition's stashed lines. A stash that joins a pending miss of its line (see "Requests that meet") sets no stash bit and changes no counter, so the line carries the stash bit only if the miss that allocated it was a stash.
+A stash that allocates also follows the victim rules above, and when it cannot allocate it is written around. The stash quota is checked before the victim is chosen, so a stash miss of a partition at its stash quota is written around even when its victim would be one of that partition's stashed lines. A stash that joins a pending miss of its line (see "Requests that meet") sets no stash bit and changes no stash occupancy, so the line carries the stash bit only if the miss that allocated it was a stash.
 
 A line keeps its stash bit until its first read hit from a core port, which clears it, or until it leaves the cache. Clearing the bit lowers the stash occupancy of the line's partition. Lowering a stash quota never clears stash bits, so a partition can stay above a lowered stash quota until its stash lines are read by a core port or leave the cache, and none of its lines gets the stash bit meanwhile. A slice applies a stash quota write to the stashes that it decides after the write, which can include a stash picked a few cycles before it. A stash in flight when a partition table write completes may therefore be decided with the old or the new stash quota.
 
