@@ -13,6 +13,7 @@ bind kn_tagpipe kn_tagpipe_chk #(
     .t3_valid_q                    (t3_valid_q),
     .part_row_t3_q                 (part_row_t3_q),
     .occ_q                         (u_repl.occ_q),
+    .stash_occ_q                   (u_repl.stash_occ_q),
     .err_push                      (u_errors.push),
     .err_count                     (u_errors.fifo_count),
     .queue_valid_q                 (u_replay_q.valid_q),

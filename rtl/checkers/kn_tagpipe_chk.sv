@@ -24,6 +24,7 @@ module kn_tagpipe_chk
     input logic                                       t3_valid_q,
     input kn_tp_part_t                                part_row_t3_q,
     input logic        [KN_PARTS-1:0][KN_QUOTA_W-1:0] occ_q,
+    input logic        [KN_PARTS-1:0][KN_QUOTA_W-1:0] stash_occ_q,
 
     // Tag error event FIFO
     input logic       err_push,
@@ -69,6 +70,7 @@ module kn_tagpipe_chk
   // Shadow of the tag contents, written like the RAMs (simulation only)
   kn_tp_entry_t shadow[NUM_SETS][KN_WAYS];
   int shadow_occ[KN_PARTS];
+  int shadow_stash_occ[KN_PARTS];
   logic [NUM_SETS-1:0] set_written;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -80,6 +82,7 @@ module kn_tagpipe_chk
       end
       for (int part = 0; part < KN_PARTS; part++) begin
         shadow_occ[part] = 0;
+        shadow_stash_occ[part] = 0;
       end
       set_written <= '0;
     end else begin
@@ -88,6 +91,12 @@ module kn_tagpipe_chk
         if (tag_we[way]) begin
           if (shadow[tag_wset[way]][way].valid) shadow_occ[shadow[tag_wset[way]][way].part]--;
           if (tag_wentry[way].valid) shadow_occ[tag_wentry[way].part]++;
+          if (shadow[tag_wset[way]][way].valid && shadow[tag_wset[way]][way].stash) begin
+            shadow_stash_occ[shadow[tag_wset[way]][way].part]--;
+          end
+          if (tag_wentry[way].valid && tag_wentry[way].stash) begin
+            shadow_stash_occ[tag_wentry[way].part]++;
+          end
           shadow[tag_wset[way]][way] = tag_wentry[way];
           set_written[tag_wset[way]] <= 1'b1;
         end
@@ -117,18 +126,24 @@ module kn_tagpipe_chk
   a_one_way_per_line :
   assert property (@(posedge clk_i) disable iff (check_off) !duplicate);
 
-  // Occupancy equals the tag contents
+  // Occupancy and stash occupancy equal the tag contents
   logic occ_mismatch;
+  logic stash_occ_mismatch;
 
   always_comb begin
     occ_mismatch = 1'b0;
+    stash_occ_mismatch = 1'b0;
     for (int part = 0; part < KN_PARTS; part++) begin
       if (int'(occ_q[part]) != shadow_occ[part]) occ_mismatch = 1'b1;
+      if (int'(stash_occ_q[part]) != shadow_stash_occ[part]) stash_occ_mismatch = 1'b1;
     end
   end
 
   a_occupancy_matches_tags :
   assert property (@(posedge clk_i) disable iff (check_off) !occ_mismatch);
+
+  a_stash_occupancy_matches_tags :
+  assert property (@(posedge clk_i) disable iff (check_off) !stash_occ_mismatch);
 
   // An allocation never raises occupancy above the quota of its lookup
   logic [KN_QUOTA_W-1:0] quota_t4;
