@@ -584,7 +584,7 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
    * - 16d
      - Partition 2 is at its stash quota of 3. A stash of partition 1, which is below its own stash quota, hits a clean line of partition 2. T2 compares the stash occupancy and quota of partition 1, so the hit sets the stash bit and partition 2 holds 4 stashed lines. Each further stash of another partition onto its lines raises it again. ``kn_repl_chk.a_stash_within_quota`` checked the stashing partition only and stayed silent.
      - stash quota exceeded
-     - Fault, found by reading the RTL against *Knighton-LLC interface*. Fixed. A stash is charged to the partition that owns the line after it, its own on a miss that allocates and the line's on a hit, and only that partition's stash quota counts. ``kn_repl`` keeps the 64 stash quotas in flops instead of the partition RAM and flags in T3 every partition at its stash quota, with the net stash step of the commit in T4 counted. ``kn_tp_decide`` selects the flag of each way's partition and takes the hit way's flag for a stash hit and the request partition's flag for a stash miss. The T2 stash compare is gone. ``kn_repl_chk.a_stash_within_quota`` now checks every partition: its stash occupancy rises only from below the stash quota that its T3 decision saw.
+     - Fault, found by reading the RTL against *Knighton-LLC interface*. Fixed. A stash is charged to the partition that owns the line after it, its own on a miss that allocates and the line's on a hit, and only that partition's stash quota counts. ``kn_repl`` keeps the 64 stash quotas in flops instead of the partition RAM and flags in T3 every partition at its stash quota, with the net stash step of the commit in T4 counted. ``kn_tp_decide`` selects the flag of each way's partition and takes the hit way's flag for a stash hit and the request partition's flag for a stash miss. The T2 stash compare is gone. ``kn_repl_chk.a_stash_within_quota`` now checks every partition: its stash occupancy rises only from below the stash quota that its T3 decision saw. ``kn_tagpipe_chk.a_stash_occupancy_matches_tags`` compares every stash occupancy counter with the stash bits in the tags.
      - fixed
      - ``test_repl[stash_hits_onto_full_partition]`` (stashes of partitions 1 and 3 onto the lines of partition 2 at spacings 0 to 4, occupancy sampled every cycle), which failed on the RTL before the fix with partition 2 at 5 stashed lines against a quota of 3. The tag-pipe testbench now checks the stash increment of every commit against the unit reference in all its tests. ``make synth UNIT=kn_repl SIZE=layout`` gives 36,853 cells and 115.7 ps of slack, against 25,109 cells and 54.1 ps before.
    * - 17
