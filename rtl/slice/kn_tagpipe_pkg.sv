@@ -31,7 +31,7 @@ package kn_tagpipe_pkg;
     kn_replay_e  cause;
   } kn_tp_replay_t;
 
-  // Partition table row. The stash quota is kept in kn_repl as headroom.
+  // Partition table row. The stash quotas are kept in flops in kn_repl.
   typedef struct packed {
     logic [KN_WAYS-1:0]    way_mask;
     logic [KN_QUOTA_W-1:0] quota;
