@@ -45,7 +45,9 @@ HEADER_NOTE = (
 )
 MAX_WAIVERS = 2
 TIMEOUT_S = int(os.environ.get("KN_MUTANT_TIMEOUT", "600"))
-BUILD = Path(os.environ.get("KN_MUTANT_BUILD", ROOT / "build" / "mutants"))
+# Absolute, because the cocotb runner refuses a relative results path, and that
+# refusal would otherwise read as the test's own failure
+BUILD = Path(os.environ.get("KN_MUTANT_BUILD", ROOT / "build" / "mutants")).resolve()
 
 # RTL files of each unit, as patterns under rtl/, and its test file
 UNITS = {
@@ -402,6 +404,8 @@ def run_one(row):
             proved, detail = prove_by_sby(row, folder)
             return ("equivalent" if proved else "survived"), detail, time.monotonic() - started
         return "survived", "the test passed", seconds
+    if any("NotImplementedError" in message for message in messages):
+        return "error", "the test harness refused its set-up", seconds
     if returncode == 1 and messages:
         return "killed", "the test failed", seconds
     tail = (folder / "pytest.log").read_text()[-400:]
