@@ -505,6 +505,15 @@ module kn_rob_formal #(
         assert (index_q == '0);
       end
 
+      // Start candidates: each is a burst that may start, and the successor
+      // of a finish waits only while the R channel is idle
+      if (u_rob.pick_valid_q) assert (u_rob.eligible[u_rob.pick_slot_q]);
+      if (u_rob.recent_valid_q) assert (u_rob.eligible[u_rob.recent_slot_q]);
+      if (u_rob.chain_valid_q) begin
+        assert (u_rob.head_q[u_rob.chain_slot_q]);
+        assert (!u_rob.cur_valid_q);
+      end
+
       // Burst on the R channel
       if (u_rob.cur_valid_q) begin
         assert (g_live_q[u_rob.cur_slot_q]);

@@ -18,10 +18,14 @@ module kn_rob_chk #(
     input logic                       alloc_valid,
     input logic [           ID_W-1:0] alloc_id,
     input logic                       start,
-    input logic                       start_arb,
+    input logic                       start_ram,
     input logic [          SlotW-1:0] start_slot,
     input logic [          DEPTH-1:0] eligible,
+    input logic                       pick_take,
     input logic [          DEPTH-1:0] start_gnt,
+    input logic [          DEPTH-1:0] ram_cand_mask,
+    input logic                       pick_valid_q,
+    input logic [          SlotW-1:0] pick_slot_q,
     input logic                       bypass_ok,
     input logic                       start_bypass,
     input logic                       cur_valid_q,
@@ -104,9 +108,18 @@ module kn_rob_chk #(
   else $error("ROB burst started twice or ahead of an older burst of its ID");
 
   a_start_eligible :
+  assert property (@(posedge clk_i) disable iff (check_off) start_ram |-> eligible[start_slot])
+  else $error("ROB burst in slot %0d started from the RAM without being eligible", start_slot);
+
+  // Start candidates
+  a_pick_eligible :
+  assert property (@(posedge clk_i) disable iff (check_off) pick_valid_q |-> eligible[pick_slot_q])
+  else $error("ROB pick of slot %0d is not eligible", pick_slot_q);
+
+  a_pick_not_starting :
   assert property (@(posedge clk_i) disable iff (check_off)
-      start_arb |-> (eligible & start_gnt) != '0)
-  else $error("ROB burst started without being eligible");
+      pick_take |-> (start_gnt & ram_cand_mask) == '0)
+  else $error("ROB picked the slot that may start in the same cycle");
 
   a_bypass_eligible :
   assert property (@(posedge clk_i) disable iff (check_off) start_bypass |-> bypass_ok)

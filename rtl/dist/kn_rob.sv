@@ -6,10 +6,13 @@
 // finds the youngest burst of its ID by comparing its ARID with the IDs of the
 // live tail bursts, so we keep no table indexed by ID. A burst starts when it
 // is at the head of its ID, complete and its first line is present, and then
-// owns the R channel until its last beat. A first line that arrives for a
-// burst that may start goes straight into the R output register. Line data and
-// line responses are read through RAMs, and a line's slot is freed as soon as
-// its last beat has left.
+// owns the R channel until its last beat. A burst held in the RAM starts from
+// a registered candidate: the round-robin pick of the cycle before, the
+// successor of the burst that finished in the cycle before, or the head whose
+// first line arrived then. A first line that arrives for a burst that may
+// start, with no candidate waiting, goes straight into the R output register.
+// Line data and line responses are read through RAMs, and a line's slot is
+// freed as soon as its last beat has left.
 module kn_rob
   import kn_pkg::*;
 #(
@@ -116,14 +119,29 @@ module kn_rob
   // Start of a burst
   logic                                   issue_en;
   logic     [       DEPTH-1:0]            eligible;
+  logic     [       DEPTH-1:0]            pick_req;
   logic     [       DEPTH-1:0]            start_gnt;
   logic     [       SlotW-1:0]            gnt_slot;
   logic                                   bypass_ok;
   logic                                   start_idle;
-  logic                                   start_arb;
+  logic                                   start_ram;
   logic                                   start_bypass;
   logic                                   start;
   logic     [       SlotW-1:0]            start_slot;
+
+  // Start candidates, all from registered state
+  logic                                   pick_valid_q;
+  logic     [       SlotW-1:0]            pick_slot_q;
+  logic                                   pick_take;
+  logic                                   chain_valid_q;
+  logic     [       SlotW-1:0]            chain_slot_q;
+  logic                                   chain_ok;
+  logic                                   recent_valid_q;
+  logic     [       SlotW-1:0]            recent_slot_q;
+  logic                                   recent_load;
+  logic                                   ram_cand;
+  logic     [       SlotW-1:0]            ram_slot;
+  logic     [       DEPTH-1:0]            ram_cand_mask;
 
   // Finish of a burst, and of a later line of the current burst
   logic                                   fin_valid;
@@ -207,14 +225,42 @@ module kn_rob
   assign issue_en = !r_valid_q || rob_r_ready_i;
   assign eligible = head_q & present_q & ~incomplete;
 
+  // Candidates in priority order: the pick, the successor of the last finish,
+  // the last arrival. The successor and the arrival are checked on their own
+  // slot, so a burst that became eligible in the cycle before still starts
+  // without a gap.
+  assign chain_ok = chain_valid_q && present_q[chain_slot_q]
+      && !(busy_q && (burst_q == chain_slot_q));
+  assign ram_cand = pick_valid_q || chain_ok || recent_valid_q;
+
+  always_comb begin
+    if (pick_valid_q) begin
+      ram_slot = pick_slot_q;
+    end else if (chain_ok) begin
+      ram_slot = chain_slot_q;
+    end else begin
+      ram_slot = recent_slot_q;
+    end
+  end
+
+  always_comb begin
+    ram_cand_mask = '0;
+    ram_cand_mask[ram_slot] = ram_cand;
+  end
+
+  // The pick for the next cycle. The candidate that may start now is left
+  // out, so no slot is picked while it starts.
+  assign pick_req  = eligible & ~ram_cand_mask;
+  assign pick_take = !pick_valid_q || start_ram;
+
   kn_rr_arb #(
       .N(DEPTH)
   ) u_start_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (eligible),
+      .req_i   (pick_req),
       .gnt_o   (start_gnt),
-      .accept_i(start_arb)
+      .accept_i(pick_take)
   );
 
   always_comb begin
@@ -224,13 +270,49 @@ module kn_rob
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_slot_q  <= '0;
+    end else if (pick_take) begin
+      pick_valid_q <= (start_gnt != '0);
+      pick_slot_q  <= gnt_slot;
+    end
+  end
+
+  // Start: a candidate through the RAM, else a line that arrives now
   assign bypass_ok = buf_rob_valid_i && head_q[buf_rob_slot_i]
       && !(busy_q && (burst_q == buf_rob_slot_i));
   assign start_idle = !cur_valid_q && issue_en;
-  assign start_arb = start_idle && (eligible != '0);
-  assign start_bypass = start_idle && (eligible == '0) && bypass_ok;
-  assign start = start_arb || start_bypass;
-  assign start_slot = start_arb ? gnt_slot : buf_rob_slot_i;
+  assign start_ram = start_idle && ram_cand;
+  assign start_bypass = start_idle && !ram_cand && bypass_ok;
+  assign start = start_ram || start_bypass;
+  assign start_slot = ram_cand ? ram_slot : buf_rob_slot_i;
+
+  // Successor and arrival candidates. Both hold while nothing starts, and no
+  // burst can finish then, because the successor is only set after a finish
+  // with the R channel idle.
+  assign recent_load = start || !recent_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_valid_q  <= 1'b0;
+      chain_slot_q   <= '0;
+      recent_valid_q <= 1'b0;
+      recent_slot_q  <= '0;
+    end else begin
+      if (fin_valid) begin
+        chain_valid_q <= !is_tail_q[fin_slot];
+        chain_slot_q  <= next_slot;
+      end else if (start) begin
+        chain_valid_q <= 1'b0;
+      end
+      if (recent_load) begin
+        recent_valid_q <= bypass_ok && !start_bypass;
+        recent_slot_q  <= buf_rob_slot_i;
+      end
+    end
+  end
 
   // Later beats of the current burst
   assign desc_rd = desc_t'(desc_rd_raw);
@@ -357,8 +439,8 @@ module kn_rob
   // Lines with their responses. The RAM read register is the R data and RRESP
   // register: a slot is read only when its beat is issued, and the read output
   // holds until the next read.
-  assign ram_re = start_arb || (cur_issue && !cur_err_q);
-  assign ram_raddr = start_arb ? gnt_slot : cur_beat_slot;
+  assign ram_re = start_ram || (cur_issue && !cur_err_q);
+  assign ram_raddr = start_ram ? ram_slot : cur_beat_slot;
   assign ram_wdata = {buf_rob_resp_i, buf_rob_data_i};
   assign {ram_rresp, ram_rdata} = ram_rline;
 
