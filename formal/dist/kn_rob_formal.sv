@@ -437,7 +437,7 @@ module kn_rob_formal #(
           end
           if (u_rob.head_q[slot]) assert (age(SlotW'(slot)) == '0);
           if (u_rob.head_q[slot]) assert (!current[slot]);
-          if ((age(SlotW'(slot)) == '0) && !current[slot]) assert (u_rob.head_q[slot]);
+          if ((age(SlotW'(slot)) == '0) && !current[slot]) assert (u_rob.head[slot]);
           for (int other = 0; other < DEPTH; other++) begin
             if ((other != slot) && g_live_q[other] && (g_id_q[other] == g_id_q[slot])) begin
               assert (g_seq_q[other] != g_seq_q[slot]);
@@ -506,11 +506,13 @@ module kn_rob_formal #(
       end
 
       // Start candidates: each is a burst that may start, and the successor
-      // of a finish waits only while the R channel is idle
+      // of a finish is the oldest burst of its ID and waits only while the R
+      // channel is idle
       if (u_rob.pick_valid_q) assert (u_rob.eligible[u_rob.pick_slot_q]);
       if (u_rob.recent_valid_q) assert (u_rob.eligible[u_rob.recent_slot_q]);
       if (u_rob.chain_valid_q) begin
-        assert (u_rob.head_q[u_rob.chain_slot_q]);
+        assert (g_live_q[u_rob.chain_slot_q]);
+        assert (age(u_rob.chain_slot_q) == '0);
         assert (!u_rob.cur_valid_q);
       end
 

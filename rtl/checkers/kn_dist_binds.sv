@@ -73,7 +73,7 @@ bind kn_rob kn_rob_chk #(
     .buf_rob_slot_i (buf_rob_slot_i),
     .free_q         (free_q),
     .present_q      (present_q),
-    .head_q         (head_q),
+    .head           (head),
     .fin_free       (fin_free),
     .rsv_count_q    (rsv_count_q),
     .rob_r_valid_o  (rob_r_valid_o),

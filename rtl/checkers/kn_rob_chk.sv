@@ -33,7 +33,7 @@ module kn_rob_chk #(
     input logic [          SlotW-1:0] buf_rob_slot_i,
     input logic [          DEPTH-1:0] free_q,
     input logic [          DEPTH-1:0] present_q,
-    input logic [          DEPTH-1:0] head_q,
+    input logic [          DEPTH-1:0] head,
     input logic [          DEPTH-1:0] fin_free,
     input logic [$clog2(DEPTH+1)-1:0] rsv_count_q,
     input logic                       rob_r_valid_o,
@@ -104,7 +104,7 @@ module kn_rob_chk #(
   else $error("ROB burst of ID %0h started out of order", start_id);
 
   a_start_once :
-  assert property (@(posedge clk_i) disable iff (check_off) start |-> head_q[start_slot])
+  assert property (@(posedge clk_i) disable iff (check_off) start |-> head[start_slot])
   else $error("ROB burst started twice or ahead of an older burst of its ID");
 
   a_start_eligible :

@@ -6,10 +6,11 @@
 // finds the youngest burst of its ID by comparing its ARID with the IDs of the
 // live tail bursts, so we keep no table indexed by ID. A burst starts when it
 // is at the head of its ID, complete and its first line is present, and then
-// owns the R channel until its last beat. A burst held in the RAM starts from
-// a registered candidate: the round-robin pick of the cycle before, the
-// successor of the burst that finished in the cycle before, or the head whose
-// first line arrived then. A first line that arrives for a burst that may
+// owns the R channel until its last beat. The finish registers the next burst
+// of the ID as the successor, which counts as the head from the next cycle.
+// A burst held in the RAM starts from a registered candidate: the round-robin
+// pick of the cycle before, the successor, or the head whose first line
+// arrived in the cycle before. A first line that arrives for a burst that may
 // start, with no candidate waiting, goes straight into the R output register.
 // Line data and line responses are read through RAMs, and a line's slot is
 // freed as soon as its last beat has left.
@@ -75,13 +76,17 @@ module kn_rob
 
   // Per-slot state. head_q, err_q, last0_q, is_tail_q and link_q are only
   // meaningful on the first slot of a burst. head_q is set once every older
-  // burst of the ID has left and cleared when the burst starts. link_q holds
+  // burst of the ID has left and cleared when the burst starts. In the cycle
+  // after its predecessor finishes, a burst is the head through the successor
+  // register and head_q follows one cycle later. link_q holds
   // the ARID while the burst is the tail of its ID, which is all the compare
   // needs, and the slot of the next burst of the ID once that one is linked.
   // The ARID for the R channel comes from the descriptor.
   logic     [       DEPTH-1:0]            free_q;
   logic     [       DEPTH-1:0]            present_q;
   logic     [       DEPTH-1:0]            head_q;
+  logic     [       DEPTH-1:0]            chain_head;
+  logic     [       DEPTH-1:0]            head;
   logic     [       DEPTH-1:0]            err_q;
   logic     [       DEPTH-1:0]            last0_q;
   logic     [       DEPTH-1:0]            is_tail_q;
@@ -223,7 +228,15 @@ module kn_rob
 
   // Eligible bursts
   assign issue_en = !r_valid_q || rob_r_ready_i;
-  assign eligible = head_q & present_q & ~incomplete;
+  assign eligible = head & present_q & ~incomplete;
+
+  // Head bits, with the successor of the last finish
+  always_comb begin
+    chain_head = '0;
+    chain_head[chain_slot_q] = chain_valid_q;
+  end
+
+  assign head = head_q | chain_head;
 
   // Candidates in priority order: the pick, the successor of the last finish,
   // the last arrival. The successor and the arrival are checked on their own
@@ -281,7 +294,8 @@ module kn_rob
   end
 
   // Start: a candidate through the RAM, else a line that arrives now
-  assign bypass_ok = buf_rob_valid_i && head_q[buf_rob_slot_i]
+  assign bypass_ok = buf_rob_valid_i
+      && (head_q[buf_rob_slot_i] || (chain_valid_q && (chain_slot_q == buf_rob_slot_i)))
       && !(busy_q && (burst_q == buf_rob_slot_i));
   assign start_idle = !cur_valid_q && issue_en;
   assign start_ram = start_idle && ram_cand;
@@ -289,9 +303,9 @@ module kn_rob
   assign start = start_ram || start_bypass;
   assign start_slot = ram_cand ? ram_slot : buf_rob_slot_i;
 
-  // Successor and arrival candidates. Both hold while nothing starts, and no
-  // burst can finish then, because the successor is only set after a finish
-  // with the R channel idle.
+  // Successor and arrival candidates. Both hold while nothing starts. No
+  // burst finishes while the successor holds, because it is only set after a
+  // finish, which leaves the R channel idle.
   assign recent_load = start || !recent_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -345,7 +359,7 @@ module kn_rob
     end
   end
 
-  // Finish: free the first slot and pass the head to the next burst of the ID
+  // Finish: free the first slot and register the next burst of the ID
   assign fin_valid = (start && last0_q[start_slot]) || (cur_issue && cur_last);
   assign fin_slot  = start ? start_slot : cur_slot_q;
   assign next_slot = SlotW'(link_q[fin_slot]);
@@ -389,11 +403,14 @@ module kn_rob
         present_q[buf_rob_slot_i] <= 1'b1;
       end
 
+      // The successor's head bit is set a cycle after the finish, which
+      // keeps the link read off the path into head_q. A successor that
+      // starts in that cycle is cleared.
+      if (chain_valid_q) begin
+        head_q[chain_slot_q] <= 1'b1;
+      end
       if (start) begin
         head_q[start_slot] <= 1'b0;
-      end
-      if (fin_valid && !is_tail_q[fin_slot]) begin
-        head_q[next_slot] <= 1'b1;
       end
 
       if (create) begin
