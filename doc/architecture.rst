@@ -48,15 +48,17 @@ The front end delimits a write burst by AWLEN and does not use WLAST. The bound 
 
 Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Its beats then go out back to back, built from the slot of the line that holds each beat, and no other burst starts until its last beat has left. A line's slot is freed, and its reservation returned, as soon as the last beat taken from that line has been issued. The first slot carries the burst itself and is freed with the last beat, so a four-beat INCR burst of 64-byte beats frees its second, third and fourth slots with beats 1, 2 and 3 and its first slot with beat 3 as well. When nothing waits in the ROB, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path (the start pick is described below). A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement. The tracker entry is freed when its B enters the B output register, so it can be reused before BREADY.
 
-The bursts of one ID are chained in arrival order, in the ROB as in the tracker. Each burst has a head bit that is set once every older burst of the ID has left, so the R and B selection only looks at head bits. A new burst finds the youngest live burst of its ID (the tail) by comparing its ID with the IDs of all live tails (128 compares in the ROB, 64 in the tracker) and links behind it. We use the compare rather than a table indexed by ID because such a table needs 256 entries for the 8-bit IDs and a 256-way read and write decoder, while the compare reuses the IDs that the slots hold anyway. A tail that leaves in the same cycle is not linked to, and the new burst is then at the head of its ID at once.
+The bursts of one ID are chained in arrival order, in the ROB as in the tracker. Each burst has a head bit that is set once every older burst of the ID has left, so the R and B selection only looks at head bits. A new burst finds the youngest live burst of its ID (the tail) by comparing its ID with the IDs of all live tails (128 compares in the ROB, 64 in the tracker) and links behind it. We use the compare rather than a table indexed by ID because such a table needs 256 entries for the 8-bit IDs and a 256-way read and write decoder, while the compare reuses the IDs that the slots hold anyway. In the tracker a tail that leaves in the same cycle is not linked to, and the new burst is then at the head of its ID at once. The ROB links to it all the same, so that the finish stays off the tail compare, and the new burst becomes the successor that the finish registers (see below).
 
 In the ROB one 8-bit field per burst holds the ARID while the burst is a tail and the slot of the next burst once one has linked behind it. Only tails take part in the compare, so the ID is not needed there after the link, and the R channel takes the ARID from the burst's descriptor. The head bit is cleared when the burst starts, which also marks it as started. A burst is incomplete only while its line requests are still being given slots, and at most one burst is, so the ROB holds that burst's slot rather than a flag per slot. The tracker keeps the AWID and the link in separate fields, because a B needs the AWID of a burst that already has a successor. A line acknowledgement updates the line count and the worst response of its tracker entry with logic local to each entry, which is smaller than reading the entry by index and writing it back.
 
-A burst whose first line waits in the ROB starts from one of three candidates, which all come from registers. The pick is the round-robin choice among all bursts that may start (head bit set, first line present, every line request given its slot), made in the cycle before and held until it starts. The successor is the next burst of the ID of a burst that finished in the cycle before, which got its head bit in that cycle and is checked on its own slot. The arrival is a burst at the head of its ID whose first line arrived in the cycle before and did not go through the bypass. The pick goes first, then the successor, then the arrival, and a line arriving now goes through the bypass only when none of the three is waiting. The arbiter leaves out the candidate that may start in the same cycle, so a slot is never picked while it starts. Once started, the finish of the burst passes the head bit to its successor in the same cycle as before, so a stream of single-line reads on one ID still leaves one burst per cycle, through the bypass or through the successor.
+A burst whose first line waits in the ROB starts from one of three candidates, all of them registers. The pick is the round-robin choice among the bursts that may start (head bit set, first line present, every line request given its slot), made in the cycle before and held until it starts. The successor is the next burst of the ID of a burst that finished in the cycle before. The arrival is a burst at the head of its ID whose first line arrived in the cycle before and did not go through the bypass. The pick goes first, then the successor, then the arrival. A line arriving now goes through the bypass only when none of the three can start. The arbiter leaves out the candidate that may start in the same cycle, so a slot is never picked while it starts.
 
-Registering the pick takes the 128-slot round robin off the path from the start of one burst to the head bit of the next, which before ran from the incomplete burst through the arbiter, the start and finish slots and the link field into ``head_q`` (*Synthesis and layout*, "Timing kn_top"). The arbiter now ends at the pick register, and the start decision takes registered candidates. The cost is one cycle in two rare cases, both away from the hit path. A burst that becomes eligible because its last line request gets its slot, or an error burst answered at the port, waits one cycle for the arbiter if no other burst is waiting. The unloaded read hit still goes through the bypass, and the beats of one burst still leave back to back.
+The finish of a burst reads its link field and registers the successor. In the next cycle the successor counts as the head of its ID through that register, for the candidates, the arbiter and the bypass, and its head bit is set from the register at the end of that cycle. A stream of single-line reads on one ID therefore still leaves one burst per cycle, through the bypass or through the successor. For example, with bursts A and B of ID 3 waiting in the ROB, A starts in cycle 10 and finishes there, B is registered as the successor and starts in cycle 11, and its head bit is never set at all.
 
-The ROB lines are a 1R1W RAM of 128 x 514 bits, the line data with its RRESP, written when the line arrives and read when a beat from it is issued. Its read register is the R data and RRESP register, and a line that goes through the bypass takes its data and RRESP from a register of its own. The burst descriptors (128 x 44 bits: the ARID, the beat length and the slot of each beat, written with the last line request and read when the burst starts) are a second 1R1W RAM. The atomic results of the tracker (64 x 64 bits) are a 1R1W RAM too, written by the acknowledgement and read when the B is selected. At 4,096 bits it exactly fills one fakeregfile macro, which the ASAP7 RAM wrapper uses from that size on. The other per-slot tables stay in flops because they are read in the cycle they are needed. The ROB's ID-or-link fields (128 x 8 bits) feed the tail compare and are read when a burst finishes, so that the next burst of the ID gets its head bit at once. A RAM read there would leave a one-cycle gap between two bursts of one ID, which halves a stream of single-line reads on one ID.
+This keeps the 128-slot round robin and the link read off the path into the head bits. The path used to run from the incomplete burst through the arbiter, the start and finish slots and the link field into ``head_q`` (*Synthesis and layout*, "Timing kn_top"). Now the arbiter ends at the pick register, the link read at the successor register, and the start takes registered candidates. The cost is one cycle in two rare cases, both away from the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. The unloaded read hit still goes through the bypass, and the beats of one burst still leave back to back.
+
+The ROB lines are a 1R1W RAM of 128 x 514 bits, the line data with its RRESP, written when the line arrives and read when a beat from it is issued. Its read register is the R data and RRESP register, and a line that goes through the bypass takes its data and RRESP from a register of its own. The burst descriptors (128 x 44 bits: the ARID, the beat length and the slot of each beat, written with the last line request and read when the burst starts) are a second 1R1W RAM. The atomic results of the tracker (64 x 64 bits) are a 1R1W RAM too, written by the acknowledgement and read when the B is selected. At 4,096 bits it exactly fills one fakeregfile macro, which the ASAP7 RAM wrapper uses from that size on. The other per-slot tables stay in flops because they are read in the cycle they are needed. The ROB's ID-or-link fields (128 x 8 bits) feed the tail compare and are read when a burst finishes, so that its successor is registered in that cycle. A RAM read there would leave a one-cycle gap between two bursts of one ID, which halves a stream of single-line reads on one ID.
 
 Networks and credits
 ====================

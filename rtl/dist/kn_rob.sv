@@ -92,6 +92,7 @@ module kn_rob
   logic     [       DEPTH-1:0]            is_tail_q;
   logic     [       DEPTH-1:0][LinkW-1:0] link_q;
   logic     [       SlotW-1:0]            next_slot;
+  logic                                   fin_linked;
 
   // Burst being allocated; it is incomplete until its last line request
   logic                                   busy_q;
@@ -185,10 +186,10 @@ module kn_rob
   assign create = split_rob_alloc_valid_i && split_rob_alloc_first_i;
   assign burst_slot = split_rob_alloc_first_i ? alloc_slot : burst_q;
 
-  // Live tail of the same ID, unless it finishes in this cycle
+  // Live tail of the same ID
   always_comb begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      tail_match[slot] = is_tail_q[slot] && !free_q[slot] && !fin_first[slot]
+      tail_match[slot] = is_tail_q[slot] && !free_q[slot]
           && (link_q[slot] == LinkW'(split_rob_alloc_id_i));
     end
   end
@@ -316,8 +317,8 @@ module kn_rob
       recent_slot_q  <= '0;
     end else begin
       if (fin_valid) begin
-        chain_valid_q <= !is_tail_q[fin_slot];
-        chain_slot_q  <= next_slot;
+        chain_valid_q <= !is_tail_q[fin_slot] || fin_linked;
+        chain_slot_q  <= fin_linked ? alloc_slot : next_slot;
       end else if (start) begin
         chain_valid_q <= 1'b0;
       end
@@ -360,9 +361,13 @@ module kn_rob
   end
 
   // Finish: free the first slot and register the next burst of the ID
-  assign fin_valid = (start && last0_q[start_slot]) || (cur_issue && cur_last);
-  assign fin_slot  = start ? start_slot : cur_slot_q;
-  assign next_slot = SlotW'(link_q[fin_slot]);
+  assign fin_valid  = (start && last0_q[start_slot]) || (cur_issue && cur_last);
+  assign fin_slot   = start ? start_slot : cur_slot_q;
+  assign next_slot  = SlotW'(link_q[fin_slot]);
+
+  // A tail that finishes can be linked to in the same cycle, and the new
+  // burst is then its successor. This keeps the finish off the tail compare.
+  assign fin_linked = create && tail_match[fin_slot];
 
   always_comb begin
     fin_first = '0;
