@@ -23,7 +23,7 @@ module kn_rob_chk #(
     input logic [          DEPTH-1:0] eligible,
     input logic                       pick_take,
     input logic [          DEPTH-1:0] start_gnt,
-    input logic [          DEPTH-1:0] ram_cand_mask,
+    input logic [          DEPTH-1:0] ram_candidate_mask,
     input logic                       pick_valid_q,
     input logic [          SlotW-1:0] pick_slot_q,
     input logic                       bypass_ok,
@@ -118,7 +118,7 @@ module kn_rob_chk #(
 
   a_pick_not_starting :
   assert property (@(posedge clk_i) disable iff (check_off)
-      pick_take |-> (start_gnt & ram_cand_mask) == '0)
+      pick_take |-> (start_gnt & ram_candidate_mask) == '0)
   else $error("ROB picked the slot that may start in the same cycle");
 
   a_bypass_eligible :

@@ -1,19 +1,13 @@
 // Read reorder buffer of one port.
 //
-// Every line request owns a slot; a burst is named by the slot of its first
-// line, and bursts of one ARID form a linked list through link_q, so a burst
-// learns that its predecessor has left from a single head bit. A new burst
-// finds the youngest burst of its ID by comparing its ARID with the IDs of the
-// live tail bursts, so we keep no table indexed by ID. A burst starts when it
-// is at the head of its ID, complete and its first line is present, and then
-// owns the R channel until its last beat. The finish registers the next burst
-// of the ID as the successor, which counts as the head from the next cycle.
-// A burst held in the RAM starts from a registered candidate: the round-robin
-// pick of the cycle before, the successor, or the head whose first line
-// arrived in the cycle before. A first line that arrives for a burst that may
-// start, with no candidate waiting, goes straight into the R output register.
-// Line data and line responses are read through RAMs, and a line's slot is
-// freed as soon as its last beat has left.
+// Every line request owns a slot. A burst is named by the slot of its first
+// line, and the bursts of one ARID form a list through link_q, which a new
+// burst joins by comparing its ARID with the live tails. A burst starts at the
+// head of its ID, complete and with its first line present, owns the R channel
+// until its last beat, and at its finish registers the next burst of the ID as
+// the successor. Bursts waiting in the RAM start from registered candidates
+// (the round-robin pick, the successor and the last arrival), and a first line
+// that arrives while none waits goes straight into the R output register.
 module kn_rob
   import kn_pkg::*;
 #(
@@ -145,9 +139,9 @@ module kn_rob
   logic                                   recent_valid_q;
   logic     [       SlotW-1:0]            recent_slot_q;
   logic                                   recent_load;
-  logic                                   ram_cand;
+  logic                                   ram_candidate;
   logic     [       SlotW-1:0]            ram_slot;
-  logic     [       DEPTH-1:0]            ram_cand_mask;
+  logic     [       DEPTH-1:0]            ram_candidate_mask;
 
   // Finish of a burst, and of a later line of the current burst
   logic                                   fin_valid;
@@ -245,7 +239,7 @@ module kn_rob
   // without a gap.
   assign chain_ok = chain_valid_q && present_q[chain_slot_q]
       && !(busy_q && (burst_q == chain_slot_q));
-  assign ram_cand = pick_valid_q || chain_ok || recent_valid_q;
+  assign ram_candidate = pick_valid_q || chain_ok || recent_valid_q;
 
   always_comb begin
     if (pick_valid_q) begin
@@ -258,13 +252,13 @@ module kn_rob
   end
 
   always_comb begin
-    ram_cand_mask = '0;
-    ram_cand_mask[ram_slot] = ram_cand;
+    ram_candidate_mask = '0;
+    ram_candidate_mask[ram_slot] = ram_candidate;
   end
 
   // The pick for the next cycle. The candidate that may start now is left
   // out, so no slot is picked while it starts.
-  assign pick_req  = eligible & ~ram_cand_mask;
+  assign pick_req  = eligible & ~ram_candidate_mask;
   assign pick_take = !pick_valid_q || start_ram;
 
   kn_rr_arb #(
@@ -299,10 +293,10 @@ module kn_rob
       && (head_q[buf_rob_slot_i] || (chain_valid_q && (chain_slot_q == buf_rob_slot_i)))
       && !(busy_q && (burst_q == buf_rob_slot_i));
   assign start_idle = !cur_valid_q && issue_en;
-  assign start_ram = start_idle && ram_cand;
-  assign start_bypass = start_idle && !ram_cand && bypass_ok;
+  assign start_ram = start_idle && ram_candidate;
+  assign start_bypass = start_idle && !ram_candidate && bypass_ok;
   assign start = start_ram || start_bypass;
-  assign start_slot = ram_cand ? ram_slot : buf_rob_slot_i;
+  assign start_slot = ram_candidate ? ram_slot : buf_rob_slot_i;
 
   // Successor and arrival candidates. Both hold while nothing starts. No
   // burst finishes while the successor holds, because it is only set after a
