@@ -671,6 +671,83 @@ The proposed change keeps every stage and moves the slow terms of the error flag
 
 The worst slack of the unit run fell from 402.6 to 271.0 ps on a T3 path from ``set_tag_we_t4_q`` through ``kn_tp_correct``, ``kn_repl`` and ``kn_tp_decide`` to ``set_alloc_way_t4_q``. None of those modules was changed, but they were mapped differently in the two runs (``kn_repl`` 3,102.0 and 3,075.3 um2, ``kn_tp_decide`` 816.9 and 789.6 um2). A second run of the current RTL gave an identical netlist, so the mapping is repeatable and shifts with a change elsewhere in the unit. We have not found out how. The path is the same logic in both runs, so its slack moved with the mapping and not with a change of logic. With the unit netlist of the current RTL put into ``kn_top``, the power-down path has -91.5 ps instead of -143.0 ps, which shows how far the mapping alone moves it. The tag-pipeline unit tests (``dv/unit/tagpipe``, 46 passed and the one strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), the maintenance unit tests (``dv/unit/maint``, 10 passed) and the top-level tests ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way`` passed with the change, and so did ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe``. The other unit and top-level tests, the proofs and layout were not run with it.
 
+Timing of the reorder buffer start path
+=======================================
+
+After its nets between units are buffered (``make synth-buffered``), ``kn_top`` had 256 failing endpoints inside ``kn_rob`` of both ``kn_dist`` ports, all into the head bits: -83.0 ps at the full size (depth 63) and -101.3 ps at the layout size (depth 60). The unit synthesis of the port met the same path only because nothing there is buffered. We traced it on the ``make synth UNIT=kn_dist_port SIZE=layout`` netlist with ``report_checks`` in OpenROAD at the slow corner, as it came from synthesis and again after the ``repair_design -pre_placement`` that ``make synth-buffered`` runs, and then changed the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 24 12 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - state
+     - covering test or run
+   * - 1
+     - A burst finishes while another burst is still being given its slots. In one cycle the path runs from the slot of the incomplete burst (``burst_q``) through the eligible vector, the 128-slot round robin, the start slot, the finish slot and the link field of the finishing burst into the head bit of its successor (``head_q``). With the nets buffered it misses 2.35 ns.
+     - timing failure
+     - A burst held in the ROB starts from registered candidates: the round-robin pick of the cycle before, the successor that the last finish registered, and the head whose first line arrived in the cycle before. The successor counts as the head through its register for one cycle, and its head bit is set from that register. A new burst may link to a tail that finishes in the same cycle and then becomes the registered successor, so the finish no longer reaches the tail compare. The bypass, and with it the unloaded read-hit latency, is unchanged.
+     - fixed
+     - ``make synth UNIT=kn_dist_port SIZE=layout`` and ``UNIT=kn_dist_port_io`` (figures below); the ``dist`` proof of ``make formal`` with the invariants of the candidates; ``test_dist_stream``, ``test_dist_stream_two_ports`` and ``test_dist_latency``; ``test_read_hits``, ``test_hit_mix_strobed``, ``test_hit_latency`` and ``test_bursts``. ``make synth-buffered`` was not run on the changed RTL.
+
+In the buffered unit netlist the path arrived at 1,984 ps. It spent about 980 ps from ``burst_q`` through the decoder of the incomplete burst and the arbiter (the priority search and the encoder of the grant), about 750 ps in the fan-out of the start and finish slots and the 128-way select of the link field, and the rest in the decoder of the successor and the head-bit logic. Each of those nets reaches every slot, so buffering stretched the path from 35 to 48 cells in the unit netlist, and in ``kn_top`` to 60 and 63. After the change the arbiter ends at the pick register and the link read at the successor register, and the start takes only registered candidates. The head bits are set from registers, the start slot and the tail compare, whose inputs are all registered except the allocation ID and the arriving line's slot. The table gives the figures of the two port blocks, before the change (the RTL of the last results) and after it.
+
+.. list-table:: Reorder buffer paths of the port blocks, slow corner
+   :header-rows: 1
+
+   * - figure
+     - ``kn_dist_port`` before
+     - ``kn_dist_port`` after
+     - ``kn_dist_port_io`` before
+     - ``kn_dist_port_io`` after
+   * - cells (macros)
+     - 36,126 (11)
+     - 36,358 (11)
+     - 35,966 (11)
+     - 37,051 (11)
+   * - worst slack of the block
+     - 336.7 ps, depth 29
+     - 499.7 ps, depth 24
+     - 366.6 ps, depth 28
+     - 480.6 ps, depth 27
+   * - ``burst_q`` to ``head_q``
+     - 588.8 ps, depth 35
+     - 1,355.2 ps, depth 20
+     - 704.2 ps, depth 34
+     - 1,391.7 ps, depth 20
+   * - ``burst_q`` to ``head_q``, buffered
+     - 332.1 ps, depth 48
+     - 1,225.7 ps, depth 29
+     - 455.2 ps, depth 46
+     - 1,256.7 ps, depth 29
+   * - worst path into ``head_q``
+     - 336.7 ps, depth 29, from the arriving slot
+     - 826.8 ps, depth 18, from the arriving slot
+     - 366.6 ps, depth 28, from the arriving slot
+     - 809.5 ps, depth 19, from the arriving slot
+   * - worst path into ``head_q``, buffered
+     - 250.8 ps, depth 35
+     - 724.9 ps, depth 25
+     - 319.2 ps, depth 34
+     - 693.8 ps, depth 27
+   * - worst register-to-register path of ``kn_rob``
+     - 588.8 ps, depth 35, ``burst_q`` to ``head_q``
+     - 793.7 ps, depth 29, ``chain_slot_q`` to the arbiter pointer
+     - 704.2 ps, depth 34, ``burst_q`` to ``head_q``
+     - 834.1 ps, depth 27, ``chain_slot_q`` to the arbiter pointer
+   * - the same, buffered
+     - 332.1 ps, depth 48
+     - 538.6 ps, depth 43
+     - 455.2 ps, depth 46
+     - 630.3 ps, depth 40
+
+"Buffered" is the same netlist after ``repair_design -pre_placement``, as in ``make synth-buffered`` but without the rest of ``kn_top``. The worst path of each block after the change runs from the slot of an arriving line (``rsp_port_rdata_i``, timed with the 705 ps input budget) through the bypass check, the start and the link read into ``chain_slot_q``. It is the path that ended in ``head_q`` before, one decoder shorter. The next register-to-register path of ``kn_rob`` runs from the successor register through its present bit and the candidate mask into the arbiter, which now ends at the pick and its pointer. In the layout-size ``kn_top`` runs before the change the path into ``head_q`` had 482.8 ps less than in the unit run without buffering (106.0 against 588.8 ps) and 433.4 ps less with it (-101.3 against 332.1 ps), from the different mapping of the flattened ``kn_dist``. If the new paths lose as much, the arbiter path keeps about 100 ps after buffering and every path into ``head_q`` about 290 ps, but this is an estimate and not a run. The cell counts moved by up to 1,100 between runs of nearly the same RTL (the I/O port gave 36,530, 36,624 and 37,051 cells in three runs during the change), so the difference in cells is within the spread of the mapping.
+
+The change costs one cycle in two rare cases and none on the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. A line arriving for a burst that may start goes through the bypass only when no candidate can start, and otherwise starts from the RAM as the arrival candidate in the next cycle, which keeps the R channel busy. The unit stream tests measured 1.000 lines per cycle on one ID and on two ports, as before, and the unit latency test the same two cycles on each side of the slice. On the changed RTL ``pytest dv/unit/dist`` passed all 10 tests and the ``dist`` proof passed both tasks (``prove`` in 43 s, ``prove4`` in 6 s). The 13 top-level tests of ``test_bursts``, ``test_smoke`` (layout size) and ``test_perf`` (``read_hits``, ``hit_mix_strobed`` and ``hit_latency``) passed too, with 1.000 lines per cycle for read hits, 0.905 for the hit mix and 13 cycles of read-hit latency, the figures of the RTL before the change. Four faults planted into copies of ``kn_rob`` made the proof fail. Three (the successor started without its line present, the pick not masked by the candidate that starts, and the successor's head bit set after the start clear instead of before) failed both tasks. The fourth (a new burst linked to a finishing tail but not registered as its successor) failed ``prove4`` only, because it stalls the ID rather than reorders it, and only the invariants of ``prove4`` notice a burst that never becomes the head. Mutant rows 26 and 29 are still killed (``scripts/mutants.py run 26 29``).
+
 Decisions
 =========
 

@@ -1242,8 +1242,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_dist_port``
      - ``kn_dist``
      - core port: ``kn_dist_rd_split``, ``kn_dist_wr_split``, ``kn_rob``, ``kn_wr_tracker``
-     - 36,126 (11)
-     - 336.7
+     - 36,358 (11)
+     - 499.7
      - not run
      - not run
      - not run
@@ -1252,8 +1252,8 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_dist_port_io``
      - ``kn_dist``
      - I/O port, the same modules
-     - 35,966 (11)
-     - 366.6
+     - 37,051 (11)
+     - 480.6
      - not run
      - not run
      - not run
@@ -1437,23 +1437,23 @@ except ``rdata_o`` of ``kn_data_bank`` (1,280 ps, see "Constraints").
      - ``mem_mshr_req_ready_o``
      - read check of the MSHR request against the tracked lines into the request ready
    * - ``kn_dist_port``
-     - 337
-     - 29
+     - 500
+     - 24
      - ``rsp_port_rdata_i[516]``
-     - ``u_rob.head_q``
-     - slot of an arriving line through the bypass check, the start of its burst and the finishing burst's link into the head bit of the next burst of the ID
+     - ``u_rob.chain_slot_q``
+     - slot of an arriving line through the bypass check, the start of its burst and the finishing burst's link into the successor register
    * - ``kn_dist_port``
-     - 392
-     - 25
+     - 550
+     - 24
+     - ``rsp_port_rdata_i[516]``
+     - ``u_rob.chain_valid_q``
+     - the same start through the tail flag of the finishing burst and the tail compare of a burst allocated in that cycle
+   * - ``kn_dist_port``
+     - 563
+     - 21
      - ``u_wr_split.u_queue.read_index_q``
      - ``s_axi_wready_o``
      - head of the AW queue through the line address, the slice hash and the credit check into WREADY
-   * - ``kn_dist_port``
-     - 491
-     - 26
-     - ``rsp_port_rdata_i[516]``
-     - ``u_rob.link_q``
-     - the same start as the first row into the ID-or-link field of a burst allocated in that cycle
    * - ``kn_dist_rsp``
      - 828
      - 10
@@ -1614,10 +1614,15 @@ The power-down path and its proposed fix are in *Knighton-LLC design review*,
 section "Timing of the way power-down path". The reorder-buffer paths stay
 inside one unit, so the inter-unit lines of the report do not show them. At
 the layout size the same buffering leaves 256 endpoints inside ``kn_rob`` at
--101.3 ps. ``kn_dist_port`` meets the clock in its own synthesis (336.7 ps at
+-101.3 ps. ``kn_dist_port`` met the clock in its own synthesis (336.7 ps at
 the layout size), so the miss comes from buffers that ``repair_design``
-inserts before placement on the high-fanout nets of the reorder buffer, and
-whether placement and timing repair close it is not known.
+inserts before placement on the high-fanout nets of the reorder buffer. These
+figures are of the RTL before the reorder buffer took its start from
+registered candidates, which removes the path (*Knighton-LLC design review*,
+section "Timing of the reorder buffer start path"). With that change the
+unit netlist has 1,225.7 ps from ``burst_q`` to ``head_q`` after the same
+buffering, against 332.1 ps before, but ``make synth`` and ``make
+synth-buffered`` have not been run on it.
 
 The first figures with the tag-pipeline T2/T3 split, the MSHR repair with its
 hold and the replay backstop were of the layout size, on the RTL before the age
