@@ -184,7 +184,8 @@ Two tasks prove this without a bound. ``prove`` runs abc pdr at two slots with s
 
 * every allocated slot belongs to a live burst, the line indices of a burst are distinct and within its line count, and the free slots minus the lines still to allocate equal the reservation count;
 * a slot is present exactly when it has been answered, an answered slot of a burst without error holds its watch bit and OKAY in the line RAM, and the watch bit of a slot is set exactly when it belongs to the live watched burst;
-* the sequence numbers of the live bursts of an ID are distinct and lie between the finished and created counts, the tail bit marks the youngest, whose ID-or-link field holds its ID, each burst that is not the tail links to the burst with the next sequence number, a burst with its head bit set is the oldest and has not started, and the oldest burst that has not started has its head bit set;
+* the sequence numbers of the live bursts of an ID are distinct and lie between the finished and created counts, the tail bit marks the youngest, whose ID-or-link field holds its ID, each burst that is not the tail links to the burst with the next sequence number, a burst with its head bit set is the oldest and has not started, and the oldest burst that has not started has its head bit set or is the successor that the last finish registered;
+* the successor is a live burst that is the oldest of its ID and is held only while no burst is on the R channel, and the pick and the arrival candidate are bursts that may start;
 * a complete burst's descriptor holds its ID, its beat count and, for each beat whose line still has beats to send, a slot of the burst with the beat's line index, while the burst being allocated is the one the ROB holds as incomplete and its earlier slots sit in the split's line register;
 * the burst on the R channel is the oldest of its ID, is complete, has its head bit clear, holds no slot of a line whose beats have all left, has every slot it still holds for a beat before the current one answered, and its descriptor is the one in the read register;
 * the R output register holds a beat of the current burst, or the last beat of a finished one, and its ID (from the descriptor read register), data, response, beat number and RLAST agree with the watched burst's counters, and the count of older bursts that the watch keeps equals the live older bursts of its ID plus a last beat still waiting in the R register.
