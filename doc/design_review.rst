@@ -746,7 +746,7 @@ In the buffered unit netlist the path arrived at 1,984 ps. It spent about 980 ps
 
 "Buffered" is the same netlist after ``repair_design -pre_placement``, as in ``make synth-buffered`` but without the rest of ``kn_top``. The worst path of each block after the change runs from the slot of an arriving line (``rsp_port_rdata_i``, timed with the 705 ps input budget) through the bypass check, the start and the link read into ``chain_slot_q``. It is the path that ended in ``head_q`` before, one decoder shorter. The next register-to-register path of ``kn_rob`` runs from the successor register through its present bit and the candidate mask into the arbiter, which now ends at the pick and its pointer. In the layout-size ``kn_top`` runs before the change the path into ``head_q`` had 482.8 ps less than in the unit run without buffering (106.0 against 588.8 ps) and 433.4 ps less with it (-101.3 against 332.1 ps), from the different mapping of the flattened ``kn_dist``. If the new paths lose as much, the arbiter path keeps about 100 ps after buffering and every path into ``head_q`` about 290 ps, but this is an estimate and not a run. The cell counts moved by up to 1,100 between runs of nearly the same RTL (the I/O port gave 36,530, 36,624 and 37,051 cells in three runs during the change), so the difference in cells is within the spread of the mapping.
 
-The change costs one cycle in two rare cases and none on the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. A line arriving for a burst that may start goes through the bypass only when no candidate can start, and otherwise starts from the RAM as the arrival candidate in the next cycle, which keeps the R channel busy. The unit stream tests measured 1.000 lines per cycle on one ID and on two ports, as before, and the unit latency test the same two cycles on each side of the slice. On the changed RTL ``pytest dv/unit/dist`` passed all 10 tests and the ``dist`` proof passed both tasks (``prove`` in 43 s, ``prove4`` in 6 s). The 13 top-level tests of ``test_bursts``, ``test_smoke`` (layout size) and ``test_perf`` (``read_hits``, ``hit_mix_strobed`` and ``hit_latency``) passed too, with 1.000 lines per cycle for read hits, 0.905 for the hit mix and 13 cycles of read-hit latency, the figures of the RTL before the change. Four faults planted into copies of ``kn_rob`` made the proof fail. Three (the successor started without its line present, the pick not masked by the candidate that starts, and the successor's head bit set after the start clear instead of before) failed both tasks. The fourth (a new burst linked to a finishing tail but not registered as its successor) failed ``prove4`` only, because it stalls the ID rather than reorders it, and only the invariants of ``prove4`` notice a burst that never becomes the head. Mutant rows 26 and 29 are still killed (``scripts/mutants.py run 26 29``).
+The change costs one cycle in two rare cases and none on the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. A line arriving for a burst that may start goes through the bypass only when no candidate can start, and otherwise starts from the RAM as the arrival candidate in the next cycle, which keeps the R channel busy. The unit stream tests measured 1.000 lines per cycle on one ID and on two ports, as before, and the unit latency test the same two cycles on each side of the slice. On the changed RTL ``pytest dv/unit/dist`` passed all 10 tests and the ``dist`` proof passed both tasks (``prove`` in 47 s, ``prove4`` in 8 s). The 13 top-level tests of ``test_bursts``, ``test_smoke`` (layout size) and ``test_perf`` (``read_hits``, ``hit_mix_strobed`` and ``hit_latency``) passed too, with 1.000 lines per cycle for read hits, 0.905 for the hit mix and 13 cycles of read-hit latency, the figures of the RTL before the change. Four faults planted into copies of ``kn_rob`` made the proof fail. Three (the successor started without its line present, the pick not masked by the candidate that starts, and the successor's head bit set after the start clear instead of before) failed both tasks. The fourth (a new burst linked to a finishing tail but not registered as its successor) failed ``prove4`` only, because it stalls the ID rather than reorders it, and only the invariants of ``prove4`` notice a burst that never becomes the head. Mutant rows 26 and 29 are still killed (``scripts/mutants.py run 26 29``).
 
 Decisions
 =========
