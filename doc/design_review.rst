@@ -693,7 +693,7 @@ After its nets between units are buffered (``make synth-buffered``), ``kn_top`` 
      - fixed
      - ``make synth UNIT=kn_dist_port SIZE=layout`` and ``UNIT=kn_dist_port_io`` (figures below); the ``dist`` proof of ``make formal`` with the invariants of the candidates; ``test_dist_stream``, ``test_dist_stream_two_ports`` and ``test_dist_latency``; ``test_read_hits``, ``test_hit_mix_strobed``, ``test_hit_latency`` and ``test_bursts``. ``make synth-buffered`` was not run on the changed RTL.
 
-In the buffered unit netlist the path arrived at 1,984 ps. It spent about 980 ps from ``burst_q`` through the decoder of the incomplete burst and the arbiter (the priority search and the encoder of the grant), about 750 ps in the fan-out of the start and finish slots and the 128-way select of the link field, and the rest in the decoder of the successor and the head-bit logic. Each of those nets reaches every slot, so buffering stretched the path from 35 to 48 cells in the unit netlist, and in ``kn_top`` to 60 and 63. After the change the arbiter ends at the pick register and the link read at the successor register, and the start takes only registered candidates. The head bits are set from registers, the start slot and the tail compare, whose inputs are all registered except the allocation ID and the arriving line's slot. The table gives the figures of the two port blocks, before the change (the RTL of the last results) and after it.
+In the buffered unit netlist the path arrived at 1,984 ps. It spent about 980 ps from ``burst_q`` through the decoder of the incomplete burst and the arbiter (the priority search and the encoder of the grant), about 750 ps in the fan-out of the start and finish slots and the 128-way select of the link field, and the rest in the decoder of the successor and the head-bit logic. Each of those nets reaches every slot, so buffering stretched the path from 35 to 48 cells in the unit netlist, and in ``kn_top`` to 60 and 63. After the change the arbiter ends at the pick register and the link read at the successor register, and the start takes only registered candidates. The head bits now take only the start slot, the successor register and the tail compare of a new burst. The table gives the figures of the two port blocks, before the change (the RTL of the last results) and after it.
 
 .. list-table:: Reorder buffer paths of the port blocks, slow corner
    :header-rows: 1
@@ -744,7 +744,7 @@ In the buffered unit netlist the path arrived at 1,984 ps. It spent about 980 ps
      - 455.2 ps, depth 46
      - 630.3 ps, depth 40
 
-"Buffered" is the same netlist after ``repair_design -pre_placement``, as in ``make synth-buffered`` but without the rest of ``kn_top``. The worst path of each block after the change runs from the slot of an arriving line (``rsp_port_rdata_i``, timed with the 705 ps input budget) through the bypass check, the start and the link read into ``chain_slot_q``. It is the path that ended in ``head_q`` before, one decoder shorter. The next register-to-register path of ``kn_rob`` runs from the successor register through its present bit and the candidate mask into the arbiter, which now ends at the pick and its pointer. In the layout-size ``kn_top`` runs before the change the path into ``head_q`` had 482.8 ps less than in the unit run without buffering (106.0 against 588.8 ps) and 433.4 ps less with it (-101.3 against 332.1 ps), from the different mapping of the flattened ``kn_dist``. If the new paths lose as much, the arbiter path keeps about 100 ps after buffering and every path into ``head_q`` about 290 ps, but this is an estimate and not a run. The cell counts moved by up to 1,100 between runs of nearly the same RTL (the I/O port gave 36,530, 36,624 and 37,051 cells in three runs during the change), so the difference in cells is within the spread of the mapping.
+"Buffered" is the same netlist after ``repair_design -pre_placement``, as in ``make synth-buffered`` but without the rest of ``kn_top``. The worst path of each block after the change runs from the slot of an arriving line (``rsp_port_rdata_i``, timed with the 705 ps input budget) through the bypass check, the start and the link read into ``chain_slot_q``. It is the path that ended in ``head_q`` before, one decoder shorter. The next register-to-register path of ``kn_rob`` runs from the successor register through its present bit and the candidate mask into the arbiter, which now ends at the pick and its pointer. In the layout-size ``kn_top`` runs before the change the path into ``head_q`` had 482.8 ps less than in the unit run without buffering (106.0 against 588.8 ps) and 433.4 ps less with it (-101.3 against 332.1 ps), from the different mapping of the flattened ``kn_dist``. If the new paths lose as much, the arbiter path keeps about 100 ps after buffering and every path into ``head_q`` about 290 ps, but this is an estimate and not a run. The cell counts moved by up to 1,700 between runs of intermediate versions of the change that differed in a few gates (the core port gave 35,508, 37,250 and 36,358 cells, the I/O port 36,530, 36,624 and 37,051), so the difference against the earlier RTL is within the spread of the mapping.
 
 The change costs one cycle in two rare cases and none on the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. A line arriving for a burst that may start goes through the bypass only when no candidate can start, and otherwise starts from the RAM as the arrival candidate in the next cycle, which keeps the R channel busy. The unit stream tests measured 1.000 lines per cycle on one ID and on two ports, as before, and the unit latency test the same two cycles on each side of the slice. On the changed RTL ``pytest dv/unit/dist`` passed all 10 tests and the ``dist`` proof passed both tasks (``prove`` in 47 s, ``prove4`` in 8 s). The 13 top-level tests of ``test_bursts``, ``test_smoke`` (layout size) and ``test_perf`` (``read_hits``, ``hit_mix_strobed`` and ``hit_latency``) passed too, with 1.000 lines per cycle for read hits, 0.905 for the hit mix and 13 cycles of read-hit latency, the figures of the RTL before the change. Four faults planted into copies of ``kn_rob`` made the proof fail. Three (the successor started without its line present, the pick not masked by the candidate that starts, and the successor's head bit set after the start clear instead of before) failed both tasks. The fourth (a new burst linked to a finishing tail but not registered as its successor) failed ``prove4`` only, because it stalls the ID rather than reorders it, and only the invariants of ``prove4`` notice a burst that never becomes the head. Mutant rows 26 and 29 are still killed (``scripts/mutants.py run 26 29``).
 
