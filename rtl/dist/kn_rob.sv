@@ -1,15 +1,13 @@
 // Read reorder buffer of one port.
 //
-// Every line request owns a slot; a burst is named by the slot of its first
-// line, and bursts of one ARID form a linked list through link_q, so a burst
-// learns that its predecessor has left from a single head bit. A new burst
-// finds the youngest burst of its ID by comparing its ARID with the IDs of the
-// live tail bursts, so we keep no table indexed by ID. A burst starts when it
-// is at the head of its ID, complete and its first line is present, and then
-// owns the R channel until its last beat. A first line that arrives for a
-// burst that may start goes straight into the R output register. Line data and
-// line responses are read through RAMs, and a line's slot is freed as soon as
-// its last beat has left.
+// Every line request owns a slot. A burst is named by the slot of its first
+// line, and the bursts of one ARID form a list through link_q, which a new
+// burst joins by comparing its ARID with the live tails. A burst starts at the
+// head of its ID, complete and with its first line present, owns the R channel
+// until its last beat, and at its finish registers the next burst of the ID as
+// the successor. Bursts waiting in the RAM start from registered candidates
+// (the round-robin pick, the successor and the last arrival), and a first line
+// that arrives while none waits goes straight into the R output register.
 module kn_rob
   import kn_pkg::*;
 #(
@@ -72,18 +70,23 @@ module kn_rob
 
   // Per-slot state. head_q, err_q, last0_q, is_tail_q and link_q are only
   // meaningful on the first slot of a burst. head_q is set once every older
-  // burst of the ID has left and cleared when the burst starts. link_q holds
+  // burst of the ID has left and cleared when the burst starts. In the cycle
+  // after its predecessor finishes, a burst is the head through the successor
+  // register and head_q follows one cycle later. link_q holds
   // the ARID while the burst is the tail of its ID, which is all the compare
   // needs, and the slot of the next burst of the ID once that one is linked.
   // The ARID for the R channel comes from the descriptor.
   logic     [       DEPTH-1:0]            free_q;
   logic     [       DEPTH-1:0]            present_q;
   logic     [       DEPTH-1:0]            head_q;
+  logic     [       DEPTH-1:0]            chain_head;
+  logic     [       DEPTH-1:0]            head;
   logic     [       DEPTH-1:0]            err_q;
   logic     [       DEPTH-1:0]            last0_q;
   logic     [       DEPTH-1:0]            is_tail_q;
   logic     [       DEPTH-1:0][LinkW-1:0] link_q;
   logic     [       SlotW-1:0]            next_slot;
+  logic                                   fin_linked;
 
   // Burst being allocated; it is incomplete until its last line request
   logic                                   busy_q;
@@ -116,14 +119,29 @@ module kn_rob
   // Start of a burst
   logic                                   issue_en;
   logic     [       DEPTH-1:0]            eligible;
+  logic     [       DEPTH-1:0]            pick_req;
   logic     [       DEPTH-1:0]            start_gnt;
   logic     [       SlotW-1:0]            gnt_slot;
   logic                                   bypass_ok;
   logic                                   start_idle;
-  logic                                   start_arb;
+  logic                                   start_ram;
   logic                                   start_bypass;
   logic                                   start;
   logic     [       SlotW-1:0]            start_slot;
+
+  // Start candidates, all from registered state
+  logic                                   pick_valid_q;
+  logic     [       SlotW-1:0]            pick_slot_q;
+  logic                                   pick_take;
+  logic                                   chain_valid_q;
+  logic     [       SlotW-1:0]            chain_slot_q;
+  logic                                   chain_ok;
+  logic                                   recent_valid_q;
+  logic     [       SlotW-1:0]            recent_slot_q;
+  logic                                   recent_load;
+  logic                                   ram_candidate;
+  logic     [       SlotW-1:0]            ram_slot;
+  logic     [       DEPTH-1:0]            ram_candidate_mask;
 
   // Finish of a burst, and of a later line of the current burst
   logic                                   fin_valid;
@@ -162,10 +180,10 @@ module kn_rob
   assign create = split_rob_alloc_valid_i && split_rob_alloc_first_i;
   assign burst_slot = split_rob_alloc_first_i ? alloc_slot : burst_q;
 
-  // Live tail of the same ID, unless it finishes in this cycle
+  // Live tail of the same ID
   always_comb begin
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      tail_match[slot] = is_tail_q[slot] && !free_q[slot] && !fin_first[slot]
+      tail_match[slot] = is_tail_q[slot] && !free_q[slot]
           && (link_q[slot] == LinkW'(split_rob_alloc_id_i));
     end
   end
@@ -205,16 +223,52 @@ module kn_rob
 
   // Eligible bursts
   assign issue_en = !r_valid_q || rob_r_ready_i;
-  assign eligible = head_q & present_q & ~incomplete;
+  assign eligible = head & present_q & ~incomplete;
+
+  // Head bits, with the successor of the last finish
+  always_comb begin
+    chain_head = '0;
+    chain_head[chain_slot_q] = chain_valid_q;
+  end
+
+  assign head = head_q | chain_head;
+
+  // Candidates in priority order: the pick, the successor of the last finish,
+  // the last arrival. The successor and the arrival are checked on their own
+  // slot, so a burst that became eligible in the cycle before still starts
+  // without a gap.
+  assign chain_ok = chain_valid_q && present_q[chain_slot_q]
+      && !(busy_q && (burst_q == chain_slot_q));
+  assign ram_candidate = pick_valid_q || chain_ok || recent_valid_q;
+
+  always_comb begin
+    if (pick_valid_q) begin
+      ram_slot = pick_slot_q;
+    end else if (chain_ok) begin
+      ram_slot = chain_slot_q;
+    end else begin
+      ram_slot = recent_slot_q;
+    end
+  end
+
+  always_comb begin
+    ram_candidate_mask = '0;
+    ram_candidate_mask[ram_slot] = ram_candidate;
+  end
+
+  // The pick for the next cycle. The candidate that may start now is left
+  // out, so no slot is picked while it starts.
+  assign pick_req  = eligible & ~ram_candidate_mask;
+  assign pick_take = !pick_valid_q || start_ram;
 
   kn_rr_arb #(
       .N(DEPTH)
   ) u_start_arb (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .req_i   (eligible),
+      .req_i   (pick_req),
       .gnt_o   (start_gnt),
-      .accept_i(start_arb)
+      .accept_i(pick_take)
   );
 
   always_comb begin
@@ -224,13 +278,50 @@ module kn_rob
     end
   end
 
-  assign bypass_ok = buf_rob_valid_i && head_q[buf_rob_slot_i]
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      pick_slot_q  <= '0;
+    end else if (pick_take) begin
+      pick_valid_q <= (start_gnt != '0);
+      pick_slot_q  <= gnt_slot;
+    end
+  end
+
+  // Start: a candidate through the RAM, else a line that arrives now
+  assign bypass_ok = buf_rob_valid_i
+      && (head_q[buf_rob_slot_i] || (chain_valid_q && (chain_slot_q == buf_rob_slot_i)))
       && !(busy_q && (burst_q == buf_rob_slot_i));
   assign start_idle = !cur_valid_q && issue_en;
-  assign start_arb = start_idle && (eligible != '0);
-  assign start_bypass = start_idle && (eligible == '0) && bypass_ok;
-  assign start = start_arb || start_bypass;
-  assign start_slot = start_arb ? gnt_slot : buf_rob_slot_i;
+  assign start_ram = start_idle && ram_candidate;
+  assign start_bypass = start_idle && !ram_candidate && bypass_ok;
+  assign start = start_ram || start_bypass;
+  assign start_slot = ram_candidate ? ram_slot : buf_rob_slot_i;
+
+  // Successor and arrival candidates. Both hold while nothing starts. No
+  // burst finishes while the successor holds, because it is only set after a
+  // finish, which leaves the R channel idle.
+  assign recent_load = start || !recent_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_valid_q  <= 1'b0;
+      chain_slot_q   <= '0;
+      recent_valid_q <= 1'b0;
+      recent_slot_q  <= '0;
+    end else begin
+      if (fin_valid) begin
+        chain_valid_q <= !is_tail_q[fin_slot] || fin_linked;
+        chain_slot_q  <= fin_linked ? alloc_slot : next_slot;
+      end else if (start) begin
+        chain_valid_q <= 1'b0;
+      end
+      if (recent_load) begin
+        recent_valid_q <= bypass_ok && !start_bypass;
+        recent_slot_q  <= buf_rob_slot_i;
+      end
+    end
+  end
 
   // Later beats of the current burst
   assign desc_rd = desc_t'(desc_rd_raw);
@@ -263,10 +354,14 @@ module kn_rob
     end
   end
 
-  // Finish: free the first slot and pass the head to the next burst of the ID
-  assign fin_valid = (start && last0_q[start_slot]) || (cur_issue && cur_last);
-  assign fin_slot  = start ? start_slot : cur_slot_q;
-  assign next_slot = SlotW'(link_q[fin_slot]);
+  // Finish: free the first slot and register the next burst of the ID
+  assign fin_valid  = (start && last0_q[start_slot]) || (cur_issue && cur_last);
+  assign fin_slot   = start ? start_slot : cur_slot_q;
+  assign next_slot  = SlotW'(link_q[fin_slot]);
+
+  // A tail that finishes can be linked to in the same cycle, and the new
+  // burst is then its successor. This keeps the finish off the tail compare.
+  assign fin_linked = create && tail_match[fin_slot];
 
   always_comb begin
     fin_first = '0;
@@ -307,11 +402,14 @@ module kn_rob
         present_q[buf_rob_slot_i] <= 1'b1;
       end
 
+      // The successor's head bit is set a cycle after the finish, which
+      // keeps the link read off the path into head_q. A successor that
+      // starts in that cycle is cleared.
+      if (chain_valid_q) begin
+        head_q[chain_slot_q] <= 1'b1;
+      end
       if (start) begin
         head_q[start_slot] <= 1'b0;
-      end
-      if (fin_valid && !is_tail_q[fin_slot]) begin
-        head_q[next_slot] <= 1'b1;
       end
 
       if (create) begin
@@ -357,8 +455,8 @@ module kn_rob
   // Lines with their responses. The RAM read register is the R data and RRESP
   // register: a slot is read only when its beat is issued, and the read output
   // holds until the next read.
-  assign ram_re = start_arb || (cur_issue && !cur_err_q);
-  assign ram_raddr = start_arb ? gnt_slot : cur_beat_slot;
+  assign ram_re = start_ram || (cur_issue && !cur_err_q);
+  assign ram_raddr = start_ram ? ram_slot : cur_beat_slot;
   assign ram_wdata = {buf_rob_resp_i, buf_rob_data_i};
   assign {ram_rresp, ram_rdata} = ram_rline;
 
