@@ -1,8 +1,9 @@
 // Exclusive monitors: 64 entries keyed by request port and AXI ID, each
 // holding one line. T2 compares every entry's line and pair once and applies
-// the update then in the T4 slot to its own lookup, T3 and T4 carry the two
-// compare vectors and correct them by the update made in the cycle before,
-// the T3 check applies the update in T4, and T4 commits. A set reuses the
+// the update then in the T4 slot to its own lookup, which is registered here
+// for T3. T3 and T4 carry the two compare vectors and correct them by the
+// update made in the cycle before, the T3 check applies the update in T4,
+// and T4 commits. A set reuses the
 // pair's own entry, else a free one, else the least recently set entry,
 // tracked by a rank per entry (0 is the oldest).
 //
@@ -23,23 +24,21 @@ module kn_atomic
 
     // Lookup in T2, with the update in the T4 slot already applied.
     // same_line_t4_t2_i is the operation in T4 on the T2 operation's line.
-    input  logic [   KN_LINE_W-1:0] line_t2_i,
-    input  logic                    by_line_t2_i,
-    input  logic [   KN_PORT_W-1:0] port_t2_i,
-    input  logic [     KN_ID_W-1:0] id_t2_i,
-    input  logic                    same_line_t4_t2_i,
-    output logic [KN_EXCL_MONS-1:0] match_t2_o,
+    input logic [KN_LINE_W-1:0] line_t2_i,
+    input logic                 by_line_t2_i,
+    input logic [KN_PORT_W-1:0] port_t2_i,
+    input logic [  KN_ID_W-1:0] id_t2_i,
+    input logic                 same_line_t4_t2_i,
 
     // Check in T3 against the update in T4
-    input  logic [KN_EXCL_MONS-1:0] match_t3_i,
-    input  logic [   KN_LINE_W-1:0] line_t3_i,
-    input  logic                    by_line_t3_i,
-    input  logic [   KN_PORT_W-1:0] port_t3_i,
-    input  logic [     KN_ID_W-1:0] id_t3_i,
-    input  logic                    same_line_t4_i,
-    output logic                    excl_ok_t3_o,
-    output logic                    busy_t3_o,
-    output logic                    pair_busy_t3_o,
+    input  logic [KN_LINE_W-1:0] line_t3_i,
+    input  logic                 by_line_t3_i,
+    input  logic [KN_PORT_W-1:0] port_t3_i,
+    input  logic [  KN_ID_W-1:0] id_t3_i,
+    input  logic                 same_line_t4_i,
+    output logic                 excl_ok_t3_o,
+    output logic                 busy_t3_o,
+    output logic                 pair_busy_t3_o,
 
     // Updates of the operation in T4
     input logic                 set_t4_i,
@@ -379,13 +378,19 @@ module kn_atomic
     end
   end
 
-  assign match_t2_o = match_t2;
+  // The lookup is registered inside the block, because a deferred update
+  // makes it depend on the retirement inputs in the same cycle
+  logic [KN_EXCL_MONS-1:0] match_t3_q;
+
+  always_ff @(posedge clk_i) begin
+    match_t3_q <= match_t2;
+  end
 
   // Check: apply the T4 update to the lookup
   logic [KN_EXCL_MONS-1:0] after_t4;
 
   always_comb begin
-    after_t4 = match_t3_i;
+    after_t4 = match_t3_q;
     if (clear_t4 && same_line_t4) begin
       after_t4 = '0;
     end

@@ -293,7 +293,6 @@ module kn_tagpipe
   logic [KN_REPLAY_W-1:0] queue_pick_slot;
   logic [3:0][KN_REPLAY_W-1:0] queue_flight_slot;
   logic [KN_REPLAY_DEPTH-1:0][KN_REPLAY_DEPTH-1:0] queue_older;
-  logic [KN_EXCL_MONS-1:0] mon_match_t2;
   logic [1:0] at_quota_t2;
   logic above_quota_t2;
   logic [1:0] stash_over_t2;
@@ -484,7 +483,6 @@ module kn_tagpipe
   logic [KN_WAYS-1:0] victim_ways_t3_q;
   logic [KN_WAYS-1:0] blocked_ways_t3_q;
   logic [KN_WB_W-1:0] mem_fwd_idx_t3_q;
-  logic [KN_EXCL_MONS-1:0] mon_match_t3_q;
   kn_tp_prep_t prep_t3_q;
 
   always_ff @(posedge clk_i) begin
@@ -509,7 +507,6 @@ module kn_tagpipe
     victim_ways_t3_q <= maint_tagpipe_alloc_ways_i & ~way_off & ~pending_t2;
     blocked_ways_t3_q <= way_off | pending_t2;
     mem_fwd_idx_t3_q <= mem_tagpipe_wb_fwd_idx_t2_i;
-    mon_match_t3_q <= mon_match_t2;
     prep_t3_q <= prep_t2;
   end
 
@@ -679,8 +676,6 @@ module kn_tagpipe
       .port_t2_i        (t2_op_q.port),
       .id_t2_i          (t2_op_q.axi_id),
       .same_line_t4_t2_i(same_line_t4_t2),
-      .match_t2_o       (mon_match_t2),
-      .match_t3_i       (mon_match_t3_q),
       .line_t3_i        (t3_op_q.line),
       .by_line_t3_i     (kn_op_by_line(t3_op_q)),
       .port_t3_i        (t3_op_q.port),

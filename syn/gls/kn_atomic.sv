@@ -20,7 +20,6 @@ module kn_gls_unit (
 
   logic set_t4;
   logic clear_t4;
-  logic [KN_EXCL_MONS-1:0] match_t2;
   logic excl_ok;
   logic busy;
   logic pair_busy;
@@ -41,8 +40,6 @@ module kn_gls_unit (
       .port_t2_i        (Port),
       .id_t2_i          (Id),
       .same_line_t4_t2_i(set_t4 || clear_t4),
-      .match_t2_o       (match_t2),
-      .match_t3_i       ('0),
       .line_t3_i        (Line),
       .by_line_t3_i     (1'b1),
       .port_t3_i        (Port),
@@ -72,7 +69,7 @@ module kn_gls_unit (
       .valid_o          (valid)
   );
 
-  assign control_o = 1024'({match_t2, excl_ok, busy, pair_busy, valid});
+  assign control_o = 1024'({excl_ok, busy, pair_busy, valid});
 
   function automatic int ones(logic [KN_EXCL_MONS-1:0] bits);
     int count = 0;
@@ -83,8 +80,8 @@ module kn_gls_unit (
   initial begin
     @(posedge rst_ni);
     repeat (IdleCycles) @(posedge clk_i);
-    if (valid !== '0 || match_t2 !== '0 || busy !== 1'b0 || pair_busy !== 1'b0) begin
-      $display("GLS ERROR: monitors %h, match %h, busy %b %b after reset", valid, match_t2, busy,
+    if (valid !== '0 || excl_ok !== 1'b0 || busy !== 1'b0 || pair_busy !== 1'b0) begin
+      $display("GLS ERROR: monitors %h, check %b, busy %b %b after reset", valid, excl_ok, busy,
                pair_busy);
       errors_o++;
     end
@@ -93,8 +90,8 @@ module kn_gls_unit (
     @(negedge clk_i) set_t4 = 1'b1;
     @(negedge clk_i) set_t4 = 1'b0;
     repeat (SettleCycles) @(posedge clk_i);
-    if (ones(valid) != 1 || ones(match_t2) != 1 || (valid & match_t2) === '0) begin
-      $display("GLS ERROR: after the exclusive read, monitors %h, match %h", valid, match_t2);
+    if (ones(valid) != 1 || excl_ok !== 1'b1) begin
+      $display("GLS ERROR: after the exclusive read, monitors %h, check %b", valid, excl_ok);
       errors_o++;
     end
 
