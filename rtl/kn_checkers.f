@@ -12,6 +12,7 @@ rtl/checkers/kn_dist_chk.sv
 rtl/checkers/kn_dist_rsp_chk.sv
 rtl/checkers/kn_dist_binds.sv
 rtl/checkers/kn_tagpipe_chk.sv
+rtl/checkers/kn_tp_array_chk.sv
 rtl/checkers/kn_repl_chk.sv
 rtl/checkers/kn_replay_q_chk.sv
 rtl/checkers/kn_replay_q_binds.sv

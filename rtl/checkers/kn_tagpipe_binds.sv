@@ -41,6 +41,17 @@ bind kn_tagpipe kn_tagpipe_chk #(
     .mon_pair_match_t4             (u_atomic.pair_t4)
 );
 
+bind kn_tp_array kn_tp_array_chk u_kn_tp_array_chk (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pwr_down_i    (pwr_down_i),
+    .tag_pwr_down_q(tag_pwr_down_q),
+    .way_busy_q    (way_busy_q),
+    .way_cold_q    (way_cold_q),
+    .way_off_q     (way_off_q),
+    .tag_we        (tag_we)
+);
+
 bind kn_repl kn_repl_chk u_kn_repl_chk (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),

@@ -91,11 +91,22 @@ module kn_tp_array
   logic [KN_WAYS-1:0] way_init_prev_q;
   logic [KN_WAYS-1:0] way_init_req_q;
   logic [KN_WAYS-1:0] way_busy_q;
+  logic [KN_WAYS-1:0] way_busy_d;
   logic [KN_WAYS-1:0] way_cold_q;
+  logic [KN_WAYS-1:0] way_cold_d;
   logic [SET_W-1:0] walk_set_q;
   logic walk_last;
 
   assign walk_last = walk_set_q == SET_W'(NUM_SETS - 1);
+
+  always_comb begin
+    way_busy_d = way_busy_q;
+    if (way_busy_q == '0) begin
+      way_busy_d = way_init_req_q;
+    end else if (walk_last) begin
+      way_busy_d = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -105,16 +116,13 @@ module kn_tp_array
       walk_set_q <= '0;
     end else begin
       way_init_prev_q <= way_init_i;
+      way_busy_q <= way_busy_d;
       if (way_busy_q == '0) begin
-        way_busy_q <= way_init_req_q;
         way_init_req_q <= way_init_i & ~way_init_prev_q;
         walk_set_q <= '0;
       end else begin
         way_init_req_q <= way_init_req_q | (way_init_i & ~way_init_prev_q);
         walk_set_q <= walk_set_q + 1'b1;
-        if (walk_last) begin
-          way_busy_q <= '0;
-        end
       end
     end
   end
@@ -127,20 +135,40 @@ module kn_tp_array
   // that set's lost contents.
   logic [KN_WAYS-1:0] way_init_done_q;
 
+  assign way_cold_d = (way_cold_q & ~way_init_done_q) | pwr_down_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       way_init_done_q <= '0;
       way_cold_q <= '0;
     end else begin
       way_init_done_q <= way_init_done_o;
-      way_cold_q <= (way_cold_q & ~way_init_done_q) | pwr_down_i;
+      way_cold_q <= way_cold_d;
     end
   end
 
-  logic [KN_WAYS-1:0] way_off;
+  // The tag RAMs are gated one cycle after the power-down mask, so that the
+  // way-off vector can be a register and still cover them in every cycle.
+  // The data RAMs follow the mask itself, so a way stays visible to lookups
+  // for one cycle after its data RAMs are off. Its flush has left no valid
+  // tag in it by then.
+  logic [KN_WAYS-1:0] tag_pwr_down_q;
+  logic [KN_WAYS-1:0] way_off_d;
+  logic [KN_WAYS-1:0] way_off_q;
 
-  assign way_off   = pwr_down_i | way_busy_q | way_cold_q;
-  assign way_off_o = way_off;
+  assign way_off_d = pwr_down_i | way_busy_d | way_cold_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_pwr_down_q <= '0;
+      way_off_q <= '0;
+    end else begin
+      tag_pwr_down_q <= pwr_down_i;
+      way_off_q <= way_off_d;
+    end
+  end
+
+  assign way_off_o = way_off_q;
 
   // T4 writes with initialization, rewrite and injection
   logic [KN_WAYS-1:0] tag_we;
@@ -159,7 +187,7 @@ module kn_tp_array
   logic [9:0] inject_bit0;
   logic [9:0] inject_bit1;
 
-  assign pipe_we = dec_t4_i.tag_we & ~way_off;
+  assign pipe_we = dec_t4_i.tag_we & ~way_off_q;
   assign inject_way = pipe_we & ~(pipe_we - 1'b1);
 
   kn_inject_arm #(
@@ -208,7 +236,7 @@ module kn_tp_array
       .NUM_SETS(NUM_SETS)
   ) u_tag_ram (
       .clk_i     (clk_i),
-      .pwr_down_i(pwr_down_i),
+      .pwr_down_i(tag_pwr_down_q),
       .rd_en_i   (pick_i),
       .rd_set_i  (pick_set_i),
       .rd_entry_o(ram_entry_t1),
@@ -235,23 +263,41 @@ module kn_tp_array
   );
 
   // T1 to T2: checked ways with the ways that are off blanked, and the set
-  // compares for forwarding
+  // compares for forwarding. The error flags are settled here for the ways
+  // that are off in T1 or T2 and for the tag writes forwarded from T5 and T6,
+  // whose records are in T4 and T5 now, which leaves only the T4 forward for
+  // T2. That one gets a flag per way with an error, so that the flags in T2
+  // are one gate from flops.
+  logic [KN_WAYS-1:0] off_t1;
+  logic fwd4_t1;
+  logic fwd5_t1;
+  logic fwd6_t1;
+  logic [KN_WAYS-1:0] fwd_clear_t1;
+
+  assign off_t1 = way_off_q | way_off_d;
+  assign fwd4_t1 = t3_valid_i && (set_t3_i == set_t1_i);
+  assign fwd5_t1 = t4_valid_i && (set_t4_i == set_t1_i);
+  assign fwd6_t1 = t5_valid_i && (set_t5_i == set_t1_i);
+  assign fwd_clear_t1 = (fwd5_t1 ? dec_t4_i.tag_we : '0) | (fwd6_t1 ? dec_t5_i.tag_we : '0);
+
   kn_tp_entry_t [KN_WAYS-1:0] entry_t2_q;
   logic [KN_WAYS-1:0] ce_t2_q;
   logic [KN_WAYS-1:0] ue_t2_q;
+  logic [KN_WAYS-1:0] fwd4_err_t2_q;
   logic [KN_TP_RRIP_W-1:0] rrip_t2_q;
   logic fwd4_t2_q, fwd5_t2_q, fwd6_t2_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned way = 0; way < KN_WAYS; way++) begin
-      entry_t2_q[way] <= way_off[way] ? '0 : ram_entry_t1[way];
-      ce_t2_q[way] <= ram_ce_t1[way] && !way_off[way];
-      ue_t2_q[way] <= ram_ue_t1[way] && !way_off[way];
+      entry_t2_q[way] <= way_off_q[way] ? '0 : ram_entry_t1[way];
+      ce_t2_q[way] <= ram_ce_t1[way] && !off_t1[way] && !fwd_clear_t1[way];
+      ue_t2_q[way] <= ram_ue_t1[way] && !off_t1[way] && !fwd_clear_t1[way];
+      fwd4_err_t2_q[way] <= fwd4_t1 && (ram_ce_t1[way] || ram_ue_t1[way]);
     end
     rrip_t2_q <= rrip_t1;
-    fwd4_t2_q <= t3_valid_i && (set_t3_i == set_t1_i);
-    fwd5_t2_q <= t4_valid_i && (set_t4_i == set_t1_i);
-    fwd6_t2_q <= t5_valid_i && (set_t5_i == set_t1_i);
+    fwd4_t2_q <= fwd4_t1;
+    fwd5_t2_q <= fwd5_t1;
+    fwd6_t2_q <= fwd6_t1;
   end
 
   // T2: forwarding of the tag and RRIP writes not yet visible in the RAMs
@@ -276,15 +322,12 @@ module kn_tp_array
       end else if (fwd6_t2_q && dec_t6_i.tag_we[way]) begin
         entry_t2[way] = entry_t6_i[way];
       end
-      if ((fwd4_t2_q && dec_t4_i.tag_we[way]) || (fwd5_t2_q && dec_t5_i.tag_we[way])
-          || (fwd6_t2_q && dec_t6_i.tag_we[way])) begin
+      if (fwd4_err_t2_q[way] && dec_t4_i.tag_we[way]) begin
         ce_t2[way] = 1'b0;
         ue_t2[way] = 1'b0;
       end
-      if (way_off[way]) begin
+      if (way_off_q[way]) begin
         entry_t2[way] = '0;
-        ce_t2[way] = 1'b0;
-        ue_t2[way] = 1'b0;
       end
       hit_t2[way] = entry_t2[way].valid && !ue_t2[way] && (entry_t2[way].tag == tag_t2);
     end
