@@ -1061,6 +1061,10 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - NUM_SETS 16
      - single and double tag errors on the hit way while a fill targets the set, events of the right kind
      - passed
+   * - ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``
+     - NUM_SETS 16
+     - a single and a double tag error, each found by a read that writes the way back, with a read of another line of the set behind it at distances 1 to 5, each error reported once as the reference gives
+     - passed
    * - ``test_tagpipe[maintenance_and_fill_error]``
      - NUM_SETS 16
      - clean and invalidate by line and by way, and a fill-error invalidation, each commit against the reference

@@ -175,6 +175,32 @@ async def tag_errors_with_fill(dut):
 
 
 @cocotb.test()
+async def tag_error_corrected_ahead_of_lookup(dut):
+    """A single-bit and a double-bit tag flip, each found by a read that
+    writes the way back, with a read of another line of the set behind it at
+    pipe distances 1 to 5. The write back reaches the second lookup by
+    forwarding or through the RAM, so each flip is reported once."""
+    env = Env(dut, NUM_SETS, seed=SEEDS["tag_error_corrected_ahead_of_lookup"])
+    await env.reset()
+    tag = 3000
+    for double, bit0, bit1 in ((False, 20, 0), (True, 12, 30)):
+        for distance in range(1, 6):
+            tag += 2
+            line = env.line(distance, tag)
+            await env.inject(double, bit0, bit1)
+            env.op("WRITE", line, full=True)
+            await env.drain()
+            env.op("READ", line)
+            env.op("READ", env.line(distance, tag + 1), gap=distance - 1)
+            await env.drain()
+    events = [(e["kind"], e["set"], e["way"]) for e in env.err_events]
+    assert len(env.ref.err_log) == 10, f"reference events {env.ref.err_log}"
+    assert sorted(events) == sorted(env.ref.err_log), f"tag error events {events}, reference {env.ref.err_log}"
+    await env.check_counters([0])
+    env.finish()
+
+
+@cocotb.test()
 async def maintenance_and_fill_error(dut):
     """Clean and invalidate by line and by way, and a fill-error invalidation."""
     env = Env(dut, NUM_SETS, seed=SEEDS["maintenance_and_fill_error"])

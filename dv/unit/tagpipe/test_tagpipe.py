@@ -17,6 +17,7 @@ NUM_SETS = kn_cases.load("unit_tagpipe")["sets"]
     "exclusive_two_ports",
     "quota_shrink_and_mask_move",
     "tag_errors_with_fill",
+    "tag_error_corrected_ahead_of_lookup",
     "maintenance_and_fill_error",
     "way_power_cycle_under_traffic",
     "inject_request_held",
