@@ -99,7 +99,7 @@ Tag pipeline
    * - stage
      - work
    * - T1
-     - read the 16 tag way RAMs, the RRIP RAM and the partition table entry, and check and correct every way's tag with SECDED
+     - read the 16 tag way RAMs, the RRIP RAM and the partition table entry, check and correct every way's tag with SECDED, and clear the error flags of the ways that are off and of the tag writes of the operations in T4 and T5, which T2 would otherwise forward
    * - T2
      - forward older tag and RRIP writes to the same set, compare tags, look up the MSHR (line and set), write-back and write-tracking tables, RMW row locks, replay queue and exclusive monitors and correct them by the commits in T4 and T5, compare occupancy with the quotas, find the ways a victim may come from, decode the request and apply the stash policy (``kn_stash``)
    * - T3
@@ -274,7 +274,7 @@ Atomics and exclusives
 
 ``kn_atomic`` holds the ALU and the exclusive monitors. The ALU does add, swap, compare-and-swap, signed and unsigned minimum and maximum, and, or and xor on 32-bit and 64-bit operands. It sits in the RMW path of ``kn_data`` for hits and in the fill merge for misses, and the old value is returned on the acknowledge lane. The opcode encoding is specified in the interface document.
 
-The 64 monitors of a slice are a small CAM keyed by port and AXI ID holding a line address each. An exclusive read sets the monitor of its pair (replacing the least recently set one when all are in use), and every performed write, atomic or stash clears all monitors on its line. The update of T4 is forwarded into the T3 check, so two exclusive writes to one line on consecutive cycles cannot both succeed. The monitors are compared once per operation, in T2, where every entry's line and pair give one 64-bit line vector and one 64-bit pair vector. The vectors travel with the operation to T4, and in T3 and T4 the entry that the update of the cycle before took is corrected from a compare of the update's own line and pair, made a cycle ahead. T4 then finds the entries on its line and the entry of its pair from the vectors and the current valid bits, without a second CAM search.
+The 64 monitors of a slice are a small CAM keyed by port and AXI ID holding a line address each. An exclusive read sets the monitor of its pair (replacing the least recently set one when all are in use), and every performed write, atomic or stash clears all monitors on its line. The update of T4 is forwarded into the T3 check, so two exclusive writes to one line on consecutive cycles cannot both succeed. The monitors are compared once per operation, in T2, where every entry's line and pair give one 64-bit line vector and one 64-bit pair vector. The T2 lookup and both vectors are registered inside ``kn_atomic``, so that the retirement inputs, which a deferred update compares in T2 (see below), end at a flop of the unit and never cross it in one cycle. The vectors travel with the operation to T4, and in T3 and T4 the entry that the update of the cycle before took is corrected from a compare of the update's own line and pair, made a cycle ahead. T4 then finds the entries on its line and the entry of its pair from the vectors and the current valid bits, without a second CAM search.
 
 An update that depends on a fill is made only when the fill is good. A hit, a full-line write that allocates and a write-around update the monitors in T4. An exclusive read that misses, and a write, atomic or stash that allocates with a fetch or joins an MSHR, leave a note with the MSHR instead: a set flag with the pair and a clear flag, all in flops. The fill merge reports the fill result by MSHR index, and when a good entry retires the set and then the clear are made in the T4 slot two cycles later. In the retirement cycle the deferred update takes the T2 compares, with the retiring line and the noted pair, and follows the pipe to T4. The operation that was in T2 in that cycle reaches T3 without a monitor lookup, so T3 replays it if it would update a monitor or is an exclusive write, and its T4 slot is the deferred update's. The deferred update in the T4 slot is applied to the T2 lookup like any other update there, so an operation whose T2 lookup fell in the cycle of the update sees it. An exclusive read or write that finds its line pending replays until the MSHR retires, so it is checked and applied only after every update that the fill decides. A write merged into a fill that fails therefore clears nothing, and an exclusive read whose fill fails sets nothing.
 
@@ -295,7 +295,17 @@ The scrubber in ``kn_maint`` walks the set and way pointer at the programmed int
 Way power-down
 --------------
 
-A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. During the flush the way only leaves the allocation mask, so its lines still hit. The tag pipe counts the way as off from the cycle its RAMs are deselected, after the flush and its B responses, until one cycle after its rewrite walk has written the last set, and a lookup blanks an off way and reports no error for it. This covers the cycles between the RAMs coming back and the walk starting, in which a lookup would otherwise read the lost contents and report them as tag errors. The extra cycle covers a lookup that reads the last set while the walk writes it, because the tag RAM then returns the old contents. These steps are internal operations and share the pick slots with maintenance and scrub.
+A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. During the flush the way only leaves the allocation mask, so its lines still hit. The tag pipe counts the way as off from the cycle its tag RAM is deselected, after the flush and its B responses, until one cycle after its rewrite walk has written the last set, and a lookup blanks an off way and reports no error for it. This covers the cycles between the RAMs coming back and the walk starting, in which a lookup would otherwise read the lost contents and report them as tag errors. The extra cycle covers a lookup that reads the last set while the walk writes it, because the tag RAM then returns the old contents. These steps are internal operations and share the pick slots with maintenance and scrub.
+
+The power-down mask is a register of ``kn_maint``. The data RAMs take it directly, and the tag RAMs take it one cycle later from a register of ``kn_tp_array``. The way-off vector is also a register of ``kn_tp_array``, loaded from the mask and the next state of the walk and cold registers, so it equals the tag RAM gating OR the walk and cold registers in every cycle, and the bound checker asserts this. The way-off vector therefore starts no path in T2. It blanks the error flags already in T1, for the ways that are off in T1 or will be off in T2, and T2 forwards only the T4 tag write into the flags (see the stage table), so the uncorrectable flags reach the repair lookup of ``kn_mshr`` a gate after their flops.
+
+A way thus stays visible to lookups for one cycle after its data RAMs are deselected. We checked that this cycle is harmless. Say ``pwr_down_q`` of way 2 is set in cycle D. The data banks ignore way 2 from D on, while its tag RAM is still on in D and holds what it held in D-1, so a lookup in T2 in D sees way 2 exactly as the lookup in D-1 did. The tag RAM and the way-off register turn off in D+1. No operation that sees way 2 in D can reach its data RAMs:
+
+* the flush has left no valid tag in the way, so nothing hits it and it gives no victim,
+* the way has been out of the allocation mask since the power change was requested, so nothing allocates it,
+* a scrub step reads a data row only for a valid tag.
+
+An operation reaches the data banks four cycles after its T2, so operations whose T2 fell in D-4 to D-1 already met deselected data RAMs before the way-off vector was registered, and they rest on the same three facts. A tag write that T4 makes to the way in D, such as the correction of an invalid entry by a scrub step, lands in a RAM that is on and about to lose its contents, and the rewrite walk clears it at power-up. From D+1 the tag write enable is masked by the way-off register, and the checker asserts that no tag write reaches a deselected tag RAM. At power-up the tag RAM is on again in the cycle in which ``kn_maint`` raises the init request, two cycles before the first walk write, and the cold register keeps the way off until one cycle after the walk. The power-down tests of the tag pipeline, of ``kn_maint`` and at the top level (``test_power_down_under_traffic``, ``test_power_way_down_up_every_port``, ``test_power_down_dirty_way``) run with this timing.
 
 Register block
 ==============
