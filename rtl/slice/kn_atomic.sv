@@ -378,12 +378,17 @@ module kn_atomic
     end
   end
 
-  // The lookup is registered inside the block, because a deferred update
-  // makes it depend on the retirement inputs in the same cycle
+  // The lookup is registered here rather than in kn_tagpipe, because a
+  // deferred update makes it depend on the retirement inputs in the same
+  // cycle. The register is reset, since the T3 check is read from it.
   logic [KN_EXCL_MONS-1:0] match_t3_q;
 
-  always_ff @(posedge clk_i) begin
-    match_t3_q <= match_t2;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_t3_q <= '0;
+    end else begin
+      match_t3_q <= match_t2;
+    end
   end
 
   // Check: apply the T4 update to the lookup
