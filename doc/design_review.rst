@@ -591,9 +591,9 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
 Timing of the way power-down path
 =================================
 
-After its nets between units are buffered, the layout-size ``kn_top`` has one path between slice-0 units that misses 2.35 ns, from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe`` (-143.0 ps, ``make synth-buffered SIZE=layout``). We traced it at the slow corner with ``report_checks`` in OpenROAD on that netlist (the ``make synth UNIT=kn_top SIZE=layout`` netlist of the RTL before the replay pick's age limit), with the same libraries, constraints and ``repair_design`` as ``make synth-buffered``, and then timed a change of ``kn_tp_array`` that removes it. The change is not in the current RTL, on which the full-size and gate-level runs were made. It is proposed for a later version.
+After its nets between units were buffered, the layout-size ``kn_top`` had one path between slice-0 units that missed 2.35 ns, from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe`` (-143.0 ps, ``make synth-buffered SIZE=layout``). We traced it at the slow corner with ``report_checks`` in OpenROAD on that netlist (the ``make synth UNIT=kn_top SIZE=layout`` netlist of the RTL before the replay pick's age limit), with the same libraries, constraints and ``repair_design`` as ``make synth-buffered``. The fix below is in the RTL, and the figures after it were measured on the RTL with and without it.
 
-The path runs through two units and back within T2. The uncorrectable flags of the sixteen ways go from ``kn_tp_array`` to the repair lookup of ``kn_mshr``, whose repair record comes back into the T2 rebuild of ``kn_tagpipe`` and from there into the walk-scope compare of ``kn_tp_prep``. Bit 0 of ``kn_tp_prep_t`` is ``maint_in_scope``, which takes the entry of the operation's own way and compares it with the range of the walk command. The flag of a way is cleared for an off way, and the way-off vector is formed in the cycle, as the OR of ``pwr_down_q`` of ``kn_maint`` with the walk and cold registers of ``kn_tp_array``. The table follows the worst bit, ``pwr_down_q[2]``, through the units. Arrivals are in ps from the clock edge.
+The path runs through two units and back within T2. The uncorrectable flags of the sixteen ways go from ``kn_tp_array`` to the repair lookup of ``kn_mshr``, whose repair record comes back into the T2 rebuild of ``kn_tagpipe`` and from there into the walk-scope compare of ``kn_tp_prep``. Bit 0 of ``kn_tp_prep_t`` is ``maint_in_scope``, which takes the entry of the operation's own way and compares it with the range of the walk command. The flag of a way was cleared for an off way, and the way-off vector was formed in the cycle, as the OR of ``pwr_down_q`` of ``kn_maint`` with the walk and cold registers of ``kn_tp_array``. The table follows the worst bit, ``pwr_down_q[2]``, through the units. Arrivals are in ps from the clock edge.
 
 .. list-table::
    :header-rows: 1
@@ -636,40 +636,78 @@ The path runs through two units and back within T2. The uncorrectable flags of t
      - -143.0
      - 288.6
 
-Two things make the path miss. Its start is late, because the way-off vector settles 234.5 ps into the cycle and its tree takes another 279 ps to reach the error flag. The registered flag ``ue_t2_q``, which feeds the same gate directly, leaves the endpoint 300.5 ps after buffering. Buffering then adds 288.6 ps, and most of it (162.5 ps) inside ``kn_mshr``, where each level of the fan-out trees of the repair ways and of the record select gains a buffer stage. The way-off tree itself adds only 20.6 ps. The power-down register is the worst start only because its tree is the deepest. After buffering, the T5 forward flag ``fwd5_t2_q`` of ``kn_tp_array`` reaches the same endpoint through the error flags with -76.1 ps, and the next starts (the T5 and T6 commit records, the walk and cold registers and ``fwd6_t2_q``) have 0.6 to 69.6 ps. A fix of the power-down register alone would therefore leave the endpoint failing. The kn_tagpipe-internal paths are not among the inter-unit lines of ``make synth-buffered``, whose summary line reports only the worst path of the whole design. The same buffering leaves 256 more endpoints failing, inside ``kn_rob`` of both ``kn_dist`` ports (``burst_q`` to ``head_q``, -101.3 ps), with and without the change below. They were not analysed.
+Two things make the path miss. Its start is late, because the way-off vector settles 234.5 ps into the cycle and its tree takes another 279 ps to reach the error flag. The registered flag ``ue_t2_q``, which feeds the same gate directly, leaves the endpoint 300.5 ps after buffering. Buffering then adds 288.6 ps, and most of it (162.5 ps) inside ``kn_mshr``, where each level of the fan-out trees of the repair ways and of the record select gains a buffer stage. The way-off tree itself adds only 20.6 ps. The power-down register is the worst start only because its tree is the deepest. After buffering, the T5 forward flag ``fwd5_t2_q`` of ``kn_tp_array`` reaches the same endpoint through the error flags with -76.1 ps, and the next starts (the T5 and T6 commit records, the walk and cold registers and ``fwd6_t2_q``) have 0.6 to 69.6 ps. A fix of the power-down register alone would therefore leave the endpoint failing. The kn_tagpipe-internal paths are not among the inter-unit lines of ``make synth-buffered``, whose summary line reports only the worst path of the whole design. The same buffering leaves 256 more endpoints failing, inside ``kn_rob`` of both ``kn_dist`` ports (``burst_q`` to ``head_q``, -101.3 ps), with and without the fix below. They were not analysed.
 
-The proposed change keeps every stage and moves the slow terms of the error flags out of T2.
+The fix keeps every stage and moves the slow terms of the error flags out of T2.
 
-* The way-off vector becomes a register of ``kn_tp_array``, loaded from the power-down mask and the next state of the walk and cold registers. The tag RAMs take the power-down mask one cycle after ``kn_maint``, so that RAM gating and way-off still agree in every cycle. The data RAMs keep the timing of ``kn_maint``. A way therefore stays visible to lookups for one cycle after its data RAMs are deselected. By reading this is harmless, because the flush has left no valid tag in the way, which the current RTL already relies on for operations decided in T3 just before the power-down that reach the data banks in T5. Way init after a power-up is unchanged, and the tag RAMs are on again in the cycle in which ``kn_maint`` raises the init request, two cycles before the first walk write.
-* The T2 error flags are settled in T1. The flags registered into T2 are blanked for the ways that are off in T1 or will be off in T2, and cleared for the tag writes that will be forwarded from T5 and T6, whose records are in T4 and T5 in T1. Only the T4 forward is left for T2, and it takes a per-way flag of its own, set where a T4 forward may clear an error, instead of the set compare that drives every forwarded entry bit. The entry forwarding is unchanged.
-* A bound checker asserts that the way-off register equals the RAM gating OR the walk and cold registers, that the RAM gating is the power-down mask of the cycle before, and that no tag write reaches a deselected way.
+* The way-off vector is a register of ``kn_tp_array`` (``way_off_q``), loaded from the power-down mask and the next state of the walk and cold registers. It drives the T2 blanking of the entries, ``kn_tp_prep``, the way-off and victim registers of T3 and the mask of the T4 tag writes. The tag RAMs take the power-down mask one cycle after ``kn_maint`` (``tag_pwr_down_q``), so RAM gating and way-off agree in every cycle. The data RAMs keep the timing of ``kn_maint``. A way therefore stays visible to lookups for one cycle after its data RAMs are deselected. This is harmless, because in that cycle the tag RAM still holds what it held in the cycle before, the flush has left no valid tag in the way, the way is out of the allocation mask and a scrub step reads data only for a valid tag. Operations whose T2 fell in the four cycles before the deselection reach the data banks after it in any case, and the RTL before the fix already relied on the same facts for them. *Knighton-LLC microarchitecture*, section "Way power-down", gives the argument cycle by cycle. After a power-up the tag RAMs are on again in the cycle in which ``kn_maint`` raises the init request, two cycles before the first walk write, and the cold register keeps the way off until one cycle after the walk, as before.
+* The T2 error flags are settled in T1. The flags registered into T2 are blanked for the ways that are off in T1 or will be off in T2 (``way_off_q | way_off_d``), and cleared for the tag writes that will be forwarded from T5 and T6, whose records are in T4 and T5 during T1. Only the T4 forward is left for T2. It takes a per-way flag of its own (``fwd4_err_t2_q``), set where the T4 set compare hits and T1 found an error in the way, so each flag has its own input and synthesis keeps it apart from ``fwd4_t2_q``, which drives every forwarded entry bit. The entry forwarding is unchanged. The uncorrectable flags now leave ``kn_tp_array`` one AND gate after their flops.
+* The bound checker ``kn_tp_array_chk`` asserts that the way-off register equals the RAM gating OR the walk and cold registers (``a_way_off_register``), that the RAM gating is the power-down mask of the cycle before (``a_tag_gating_delayed``), and that no tag write reaches a deselected tag RAM (``a_no_write_to_gated_way``).
+
+The unit figures are from ``make synth UNIT=<unit> SIZE=layout``, the RTL before the fix being an untouched copy of the same branch. The buffered figures are from ``make synth-buffered SIZE=layout HIER_NETLIST=...`` on one ``kn_top`` layout netlist (``make synth UNIT=kn_top SIZE=layout`` of the RTL before the fix) whose kn_tagpipe modules were replaced by those of the ``kn_tagpipe`` unit run of each RTL, so both columns share the mapping of every other unit. The lines for single start and end points come from ``report_checks`` added after the same buffering.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
    * - figure
-     - current RTL
-     - with the change
+     - before the fix
+     - with the fix
      - measured by
    * - cells, area and worst slack of ``kn_tagpipe``
      - 116,240 (39 macros), 26,669.8 um2, 402.6 ps
-     - 115,992 (39 macros), 26,657.7 um2, 271.0 ps
+     - 116,163 (39 macros), 26,706.9 um2, 378.6 ps
      - ``make synth UNIT=kn_tagpipe SIZE=layout``
+   * - cells and worst slack of ``kn_tp_array``
+     - 22,595 (34 macros), 341.4 ps
+     - 22,685 (34 macros), 392.7 ps
+     - ``make synth UNIT=kn_tp_array SIZE=layout``
+   * - latest arrival at ``tagpipe_mshr_repair_ways_t2_o`` from a register of ``kn_tagpipe``, unbuffered
+     - 555.7 ps (541.7 ps from ``fwd5_t2_q``)
+     - 338.6 ps, from ``t2_op_q``, and no path from ``fwd5_t2_q`` or ``maint_tagpipe_pwr_down_i``
+     - ``report_checks`` in OpenSTA on the ``kn_tagpipe`` unit netlist
    * - worst path from ``kn_maint`` and from ``kn_tagpipe`` to the other slice-0 units, buffered
-     - -91.5 ps and 701.5 ps
-     - 1,326.1 ps and 885.9 ps
-     - ``make synth-buffered SIZE=layout HIER_NETLIST=...`` on the ``kn_top`` layout netlist with its kn_tagpipe modules replaced by those of the unit run
-   * - worst path from the power-down register of ``kn_maint``, buffered
-     - -91.5 ps, to ``prep_t3_q[0]``
-     - 2,038.2 ps, to ``ce_t2_q``
-     - ``report_checks`` on the same netlist after the same buffering
+     - -91.5 ps (from ``pwr_down_q[11]`` to ``prep_t3_q[0]``) and 701.5 ps
+     - 1,419.0 ps and 807.3 ps
+     - ``make synth-buffered SIZE=layout HIER_NETLIST=...``
+   * - worst path between slice-0 units, buffered
+     - -91.5 ps, the power-down path
+     - 270.9 ps, ``kn_mshr`` to ``kn_data``
+     - as above
    * - worst path into ``prep_t3_q[0]``, buffered
      - -91.5 ps, from ``pwr_down_q[11]``
      - 233.7 ps, from ``t2_op_q``
+     - ``report_checks`` after the same buffering
+   * - worst path from ``pwr_down_q`` of ``kn_maint`` and from ``fwd5_t2_q``, buffered
+     - -91.5 ps and -23.2 ps, both to ``prep_t3_q[0]``
+     - 2,009.7 ps to ``ce_t2_q`` and 1,256.0 ps to ``prep_t3_q[0]``
      - as above
 
-The worst slack of the unit run fell from 402.6 to 271.0 ps on a T3 path from ``set_tag_we_t4_q`` through ``kn_tp_correct``, ``kn_repl`` and ``kn_tp_decide`` to ``set_alloc_way_t4_q``. None of those modules was changed, but they were mapped differently in the two runs (``kn_repl`` 3,102.0 and 3,075.3 um2, ``kn_tp_decide`` 816.9 and 789.6 um2). A second run of the current RTL gave an identical netlist, so the mapping is repeatable and shifts with a change elsewhere in the unit. We have not found out how. The path is the same logic in both runs, so its slack moved with the mapping and not with a change of logic. With the unit netlist of the current RTL put into ``kn_top``, the power-down path has -91.5 ps instead of -143.0 ps, which shows how far the mapping alone moves it. The tag-pipeline unit tests (``dv/unit/tagpipe``, 46 passed and the one strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), the maintenance unit tests (``dv/unit/maint``, 10 passed) and the top-level tests ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way`` passed with the change, and so did ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe``. The other unit and top-level tests, the proofs and layout were not run with it.
+The worst slack of the ``kn_tagpipe`` unit run moved from 402.6 to 378.6 ps. Before the fix the worst path was the ``kn_atomic`` path from the MSHR retirement index to the T3 monitor match (see the next section), and the T3 path from ``set_tag_we_t4_q`` through ``kn_tp_correct``, ``kn_repl`` and ``kn_tp_decide`` to ``set_alloc_way_t4_q`` had 423.1 ps. With the fix that T3 path is the worst, at 378.6 ps. None of its modules was changed. Their mapping shifts with a change elsewhere in the unit, and we have not found out how. The netlist of the same RTL one step earlier, without the reset of the monitor match register of ``kn_atomic``, gave 291.9 ps on that path, and the first timing of this fix gave 271.0 ps. With the fix the power-down path is no longer among the failing paths after buffering, and the worst path of the buffered layout-size ``kn_top`` is inside ``kn_rob`` of a ``kn_dist`` port (``burst_q`` to ``head_q``, -101.3 ps), one of the 256 endpoints that fail there with and without the fix.
+
+These tests pass on the RTL with the fix: ``dv/unit/tagpipe`` (47 passed and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), ``dv/unit/maint`` (10 passed) and the 20 top-level power, exclusive and atomic tests (``pytest dv/top -k "power or exclusive or atomic"``), among them ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way``. Mutant row 19 sits on the T4 forward clear of the error flags. With the flags settled in T1 only a tag error on the way that the T4 write replaces reaches it, so its row names ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``, which kills it and passes on the RTL before and after the fix. So did ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe elab-kn_top`` and the mutant rows of the tag pipeline (15, 16, 17, 19 and 34). Layout, ``make gls-top``, the gate-level runs of the blocks other than ``kn_atomic``, the proofs and the full-size synthesis were not run with the fix.
+
+Feedthrough of kn_atomic
+========================
+
+A block laid out on its own gets the common port budgets of the unit SDC, 705 ps at each end, so a path that crosses it from an input to an output keeps 940 ps for its own logic. The boundary of a layout block should therefore have a flop on at least one side of every port. ``kn_atomic`` broke this on its T2 monitor match, which ``kn_tagpipe`` only registered for T3 and handed back as ``match_t3_i``. The fix moves that register into ``kn_atomic``, so the lookup never leaves the block and no cycle is added. The lookup, the update of the T4 slot applied to it and the T3 check with the forwarded T4 clear are the same logic as before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 26 10 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - state
+     - covering test or run
+   * - 1
+     - Laid out alone, ``kn_atomic`` misses 2.35 ns by 246.1 ps from ``retire_idx_i`` to ``match_t2_o``. When a retiring MSHR has a deferred update, its set and clear flags and its pair are selected by the retirement index among 64 entries, the T2 compares switch to the retiring line and pair, and the 64 line and pair compares give the match, all in the cycle of the retirement. Inside ``kn_tagpipe`` the same path met the clock with 402.6 ps, because only one port budget applies there.
+     - timing failure of a layout block
+     - The T3 register of the match (``match_t3_q``) is in ``kn_atomic``, reset like the control state because the T3 check is read from it, and the ports ``match_t2_o`` and ``match_t3_i`` are gone. The retirement inputs now end at flops of the block. The ports left without a flop inside the block (``excl_ok_t3_o``, ``pair_busy_t3_o``) are driven from the T4 record registers of ``kn_tagpipe`` through a few gates and meet the common budgets, so no port budget of its own is needed.
+     - fixed
+     - ``make synth UNIT=kn_atomic SIZE=layout``: 29,775 cells and 471.0 ps (29,973 cells and -246.1 ps before), worst path ``set_t4_i`` to ``excl_ok_t3_o`` at depth 10, and the retirement path to ``match_t3_q`` at 472.3 ps; ``make gls-run GLS_RUN_UNIT=kn_atomic``, whose wrapper now checks the T3 result, since the match no longer leaves the block; the exclusive and atomic tests of ``dv/unit/tagpipe`` and ``dv/top``
 
 Decisions
 =========
