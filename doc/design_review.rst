@@ -685,7 +685,7 @@ The unit figures are from ``make synth UNIT=<unit> SIZE=layout``, the RTL before
 
 The worst slack of the ``kn_tagpipe`` unit run moved from 402.6 to 378.6 ps. Before the fix the worst path was the ``kn_atomic`` path from the MSHR retirement index to the T3 monitor match (see the next section), and the T3 path from ``set_tag_we_t4_q`` through ``kn_tp_correct``, ``kn_repl`` and ``kn_tp_decide`` to ``set_alloc_way_t4_q`` had 423.1 ps. With the fix that T3 path is the worst, at 378.6 ps. None of its modules was changed. Their mapping shifts with a change elsewhere in the unit, and we have not found out how. The netlist of the same RTL one step earlier, without the reset of the monitor match register of ``kn_atomic``, gave 291.9 ps on that path, and the first timing of this fix gave 271.0 ps. With the fix the power-down path is no longer among the failing paths after buffering, and the worst path of the buffered layout-size ``kn_top`` is inside ``kn_rob`` of a ``kn_dist`` port (``burst_q`` to ``head_q``, -101.3 ps), one of the 256 endpoints that fail there with and without the fix.
 
-These tests pass on the RTL with the fix: ``dv/unit/tagpipe`` (47 passed and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), ``dv/unit/maint`` (10 passed) and the 20 top-level power, exclusive and atomic tests (``pytest dv/top -k "power or exclusive or atomic"``), among them ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way``. Mutant row 19 sits on the T4 forward clear of the error flags. With the flags settled in T1 only a tag error on the way that the T4 write replaces reaches it, so its row names ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``, which kills it and passes on the RTL before and after the fix. So did ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe elab-kn_top`` and the mutant rows of the tag pipeline (15, 16, 17, 19 and 34). Layout, ``make gls-top``, the gate-level runs of the blocks other than ``kn_atomic``, the proofs and the full-size synthesis were not run with the fix.
+These tests pass on the RTL with the fix: ``dv/unit/tagpipe`` (47 passed and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``), ``dv/unit/maint`` (10 passed) and the 20 top-level power, exclusive and atomic tests (``pytest dv/top -k "power or exclusive or atomic"``), among them ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port`` and ``test_power_down_dirty_way``. Mutant row 19 sits on the T4 forward clear of the error flags. With the flags settled in T1 only a tag error on the way that the T4 write replaces reaches it, so its row names ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``, which kills it and passes on the RTL before and after the fix. ``make lint-format lint-verible lint-tagpipe lint-kn_top lint-kn_top_asap7 elab-tagpipe elab-kn_top`` passes, and the mutant rows of the tag pipeline (15, 16, 17, 19 and 34) are killed by their tests. Layout, ``make gls-top``, the gate-level runs of the blocks other than ``kn_atomic``, the proofs and the full-size synthesis were not run with the fix.
 
 Feedthrough of kn_atomic
 ========================
