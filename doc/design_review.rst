@@ -591,7 +591,7 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
 Timing of the way power-down path
 =================================
 
-After its nets between units were buffered, the layout-size ``kn_top`` had one path between slice-0 units that missed 2.35 ns, from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe`` (-143.0 ps, ``make synth-buffered SIZE=layout``). We traced it at the slow corner with ``report_checks`` in OpenROAD on that netlist (the ``make synth UNIT=kn_top SIZE=layout`` netlist of the RTL before the replay pick's age limit), with the same libraries, constraints and ``repair_design`` as ``make synth-buffered``. The fix below is in the RTL, and the figures after it were measured on the RTL with and without it.
+After its nets between units were buffered, the layout-size ``kn_top`` had one path between slice-0 units that missed 2.35 ns, from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe`` (-143.0 ps, ``make synth-buffered SIZE=layout``). We traced it at the slow corner with ``report_checks`` in OpenROAD on that netlist (the ``make synth UNIT=kn_top SIZE=layout`` netlist of the RTL before the replay pick's age limit), with the same libraries, constraints and ``repair_design`` as ``make synth-buffered``. The netlist of the RTL just before the fix gives the same -143.0 ps from ``pwr_down_q[2]``. The fix below is in the RTL, and the figures after it were measured on the RTL with and without it.
 
 The path runs through two units and back within T2. The uncorrectable flags of the sixteen ways go from ``kn_tp_array`` to the repair lookup of ``kn_mshr``, whose repair record comes back into the T2 rebuild of ``kn_tagpipe`` and from there into the walk-scope compare of ``kn_tp_prep``. Bit 0 of ``kn_tp_prep_t`` is ``maint_in_scope``, which takes the entry of the operation's own way and compares it with the range of the walk command. The flag of a way was cleared for an off way, and the way-off vector was formed in the cycle, as the OR of ``pwr_down_q`` of ``kn_maint`` with the walk and cold registers of ``kn_tp_array``. The table follows the worst bit, ``pwr_down_q[2]``, through the units. Arrivals are in ps from the clock edge.
 
