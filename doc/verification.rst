@@ -598,7 +598,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_stash_hit_quota_of_line_partition``
      - layout
      - partition A stashes from the I/O port onto lines that the core port wrote for partition B, in both slices: with B one below and at its stash quota, spaced and back to back, on a line already stashed, after a core read hit has cleared a stash bit, with A at its own stash quota of 0 while B has room, A's own stash misses under and at its quota, and B's stash quota lowered below its stash occupancy. After every step MON_OCCUPANCY, MON_STASH_OCCUPANCY, MON_HITS and MON_MISSES of A and B in every slice are compared with the ledger (``test_stash.py``, ``cocotb_stash.py``, ``top_stash.toml``), and every line is read back before the final clean and memory compare
-     - expected failure (strict), because stash hits are checked against the stashing partition's quota. B's stash occupancy reads 4 after A's two spaced stashes at B's quota of 2 (model 2), and A at its stash quota of 0 leaves B's line without its bit (model sets it). Occupancy, hits, misses, read data and memory all agree with the model
+     - passed
    * - ``test_partition_quota_and_counters``
      - layout
      - occupancy sampled under traffic against a quota of 24 and then a lowered quota of 8, MON_HITS and MON_MISSES against the model, MON_MEM_BYTES equal to 64 bytes per memory handshake of the slice
