@@ -1,19 +1,26 @@
 # OpenROAD flow configuration of every Knighton-LLC build on ASAP7.
 #
 # syn/flow.mk passes the unit (KN_UNIT), its sources (KN_VERILOG_FILES), its
-# top-level parameters (KN_TOP_PARAMS), the size (KN_SIZE) and whether to keep
-# the hierarchy (KN_HIERARCHICAL).
+# top-level parameters (KN_TOP_PARAMS), the size (KN_SIZE), whether to keep
+# the hierarchy (KN_HIERARCHICAL), whether a parent reads the block as a macro
+# (KN_MACRO_BLOCK) and, for the layout of a parent, its blocks (KN_BLOCKS).
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(KN_UNIT)
 export DESIGN_NICKNAME = $(KN_UNIT)
-export FLOW_VARIANT = $(KN_SIZE)
+# A parent laid out with its blocks as macros has a netlist of its own, so it
+# gets a build folder apart from that of its flat synthesis
+export FLOW_VARIANT = $(KN_SIZE)$(if $(KN_BLOCKS),_blocks)
 
 export VERILOG_FILES = $(KN_VERILOG_FILES)
 # Taken unexpanded, because a parameter value may hold a $ (a $bits expression)
 export VERILOG_TOP_PARAMS = $(value KN_TOP_PARAMS)
 KN_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export SDC_FILE = $(KN_SYN_DIR)constraint.sdc
+
+# Threads of every OpenROAD step. The flow's default is every core of the
+# machine, which a layout shares with other builds.
+export NUM_CORES ?= 3
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -30,16 +37,39 @@ export ADDER_MAP_FILE =
 # libraries have one corner, so both corners read the same one.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(KN_MACRO_LIBS) $(BLOCK_SLOW_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(KN_MACRO_LIBS) $(BLOCK_FAST_LIBS)
 
 # Macros that the ASAP7 RAM wrappers can tile
 KN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
   fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
   fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+KN_MACRO_LIBS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS = $(KN_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
+
+# Parent and block layouts
+#
+# A parent names its blocks in the flow's BLOCKS, which adds each block's
+# abstract to the LEFs and libraries and its GDS to the final merge. The
+# abstracts are those of the blocks' own runs, which syn/flow.mk links into
+# the paths that BLOCKS reads (results/asap7/<parent>_<block>/). The flow's
+# typical view of a block is its slow corner, which synthesis maps against
+# and which also makes the parent's synthesis keep the block as a black box.
+# The slow and fast views are the block's WC and BC models.
+#
+# A block that a parent reads routes on M2 to M5 under the platform's block
+# power grid, whose pins are on M5. The parent's grid then crosses the block
+# on M6 and connects to it there, and the parent's signals pass over it on M6
+# and M7 (the platform's grid for a parent with BLOCKS).
+ifneq ($(KN_BLOCKS),)
+BLOCKS = $(KN_BLOCKS)
+endif
+ifeq ($(KN_MACRO_BLOCK),1)
+export PDN_TCL = $(KN_SYN_DIR)kn_block_pdn.tcl
+export MAX_ROUTING_LAYER = M5
+endif
 
 # Floorplan and placement
 export PLACE_DENSITY = 0.60
@@ -55,15 +85,23 @@ export CORE_AREA = 5 5 305 428
 export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_data_bank_macros.tcl
 else
 # Every other block is sized for 40% utilization unless its pins need a larger
-# die. The pin placer puts a pin on every other track of M4 on the left and
-# right edges and of M5 on the top and bottom, 96 nm apart, and keeps the
-# corners free, which gives about 10 positions per um of die perimeter. We
-# allow every pin 0.125 um of perimeter, about 80% of those positions. Where
-# the utilization die (with the flow's 1 um core margin) is smaller than that,
-# the block gets a square die of that perimeter with a 5 um core margin.
-# syn/flow.mk passes the port bits and cell area of the synthesized netlist.
+# die. Pins go on two layers in each direction, M2 and M4 on the left and
+# right edges and M3 and M5 on the top and bottom, on every other track, and
+# the corners stay free, which gives about 24 positions per um of die
+# perimeter. We allow every pin 0.0625 um of perimeter, about two thirds of
+# those positions. Where the utilization die (with the flow's 1 um core
+# margin) is smaller than that, the block gets a square die of that perimeter
+# with a 5 um core margin. syn/flow.mk passes the port bits and cell area of
+# the synthesized netlist.
+#
+# Detailed routing works region by region over the whole die, so its time
+# grows with the die area as well as with the cells. With pins on M4 and M5
+# alone the pin-bound dies were about three times the area of their
+# utilization dies (kn_data_port 125 um against 71 um).
+export IO_PLACER_H = M2 M4
+export IO_PLACER_V = M3 M5
 KN_DIE_UTILIZATION = 40
-KN_PIN_PERIMETER = 0.125
+KN_PIN_PERIMETER = 0.0625
 KN_DIE_FLOOR := $(if $(KN_PINS),$(shell awk -v pins=$(KN_PINS) -v area=$(KN_CELL_AREA) \
   'BEGIN { floor = int(pins * $(KN_PIN_PERIMETER) / 4 + 0.999); \
     if (floor > sqrt(area * 100 / $(KN_DIE_UTILIZATION)) + 2) print floor }'))

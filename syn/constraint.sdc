@@ -47,6 +47,34 @@ set_input_delay {*}$io_args -min $port_min $timed_inputs
 set_output_delay {*}$io_args -max $port_max [all_outputs]
 set_output_delay {*}$io_args -min [expr {-$port_min}] [all_outputs]
 
+# Budgets measured in the parent
+#
+# A block input that its parent drives from the parent's own registers gets
+# the arrival measured there instead of 30%, and an output that feeds the
+# parent's registers gets the delay behind it. Both are measured in the
+# parent's layout-size synthesis without wires (syn/budgets/<parent>.tcl,
+# written by make port-budgets), so each keeps 10% of the period on top for
+# the wires between the blocks. The minimum delays stay as above.
+set wire_allowance [expr {0.1 * $clk_period}]
+set budget_dir [file join [file dirname [expr {[info exists ::env(SDC_FILE)] ? \
+  $::env(SDC_FILE) : $::env(KN_SDC)}]] budgets]
+foreach table [lsort [glob -nocomplain -directory $budget_dir *.tcl]] {
+  source $table
+}
+foreach table [info vars port_budget_*] {
+  foreach {block port direction measured} [set $table] {
+    if {$block ne $::env(DESIGN_NAME)} {
+      continue
+    }
+    set budget [expr {$measured + $wire_allowance}]
+    if {$direction eq "input"} {
+      set_input_delay {*}$io_args -max $budget [get_ports $port]
+    } else {
+      set_output_delay {*}$io_args -max $budget [get_ports $port]
+    }
+  }
+}
+
 # Read row of a data bank. Beyond rdata_o, kn_data selects the bank, checks and
 # corrects the row in kn_data_read and writes the answer into the response
 # FIFOs of kn_data_rsp, all in the same cycle. That logic takes 1,280 ps at the

@@ -46,6 +46,22 @@ kn_dist_port_io_PARAMS := IO_PORT=1
 kn_dist_rsp_ack_MODULE := kn_dist_rsp
 kn_dist_rsp_ack_PARAMS := WIDTH=$$bits(kn_dist_pkg::kn_dist_ack_t)
 block_module = $(or $($(1)_MODULE),$(1))
+
+# Parents laid out with their blocks as macros (Synthesis and layout,
+# "Hierarchical layout"). make pnr UNIT=<parent> first runs make pnr for each
+# block, which lays the block out in its own build folder once and signs it
+# off, then reads that run's abstract. A block is laid out for this on M2 to
+# M5 with a power grid of its own (syn/config.mk), whether it was asked for
+# alone or by its parent, so both get the same layout. PNR_BLOCK_STAGE stops
+# the blocks early for a trial of the parent, whose blocks are then not
+# signed off.
+kn_tagpipe_BLOCKS := kn_tp_array kn_tp_commit kn_tp_errors kn_replay_q kn_atomic kn_repl
+kn_data_BLOCKS := kn_data_bank kn_data_issue kn_data_port kn_data_read kn_data_rsp kn_fill_merge
+kn_mem_BLOCKS := kn_mem_wr kn_mem_stat
+kn_dist_BLOCKS := kn_dist_port kn_dist_port_io kn_dist_rsp kn_dist_rsp_ack
+PARENT_UNITS := kn_tagpipe kn_data kn_mem kn_dist
+MACRO_BLOCKS := $(foreach parent,$(PARENT_UNITS),$($(parent)_BLOCKS))
+PNR_BLOCK_STAGE ?= finish
 LAYOUT_PARAMS := NUM_PORTS=2 NUM_CORE_PORTS=1 NUM_SLICES=2 NUM_SETS=256
 # kn_data is mapped module by module as well, because ABC on the whole unit
 # flattened did not finish in an hour. The timing report still reads the
@@ -126,12 +142,36 @@ syn_layout_params = $(foreach p,$(LAYOUT_PARAMS),$(if $(shell grep -E -q \
 # may be an expression, whose $ is escaped for the shell.
 syn_block_params = $(if $(filter layout,$(2)),$(call syn_layout_params,$(call block_module,$(1)))) \
   $(subst =, ,$($(1)_PARAMS))
+# The layout of a parent reads its blocks as macros and has a build variant of
+# its own (<size>_blocks).
+syn_parent = $(if $(SYN_RUN_LAYOUT),$($(1)_BLOCKS))
 syn_env = KN_UNIT=$(call block_module,$(1)) KN_SIZE=$(2) \
   KN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(call syn_sources,$(call block_module,$(1)),$(2)))" \
   KN_TOP_PARAMS="$(subst $$,\$$,$(call syn_block_params,$(1),$(2)))" \
-  KN_HIERARCHICAL=$(if $(filter $(1),$(HIERARCHICAL_UNITS)),1,0)
-syn_results = $(SYN_BUILD)/$(1)/results/asap7/$(call block_module,$(1))/$(2)
-syn_reports = $(SYN_BUILD)/$(1)/reports/asap7/$(call block_module,$(1))/$(2)
+  KN_HIERARCHICAL=$(if $(filter $(1),$(HIERARCHICAL_UNITS)),1,0) \
+  KN_MACRO_BLOCK=$(if $(filter $(1),$(MACRO_BLOCKS)),1,0) \
+  KN_BLOCKS="$(call syn_parent,$(1))"
+syn_variant = $(2)$(if $(call syn_parent,$(1)),_blocks)
+syn_results = $(SYN_BUILD)/$(1)/results/asap7/$(call block_module,$(1))/$(call syn_variant,$(1),$(2))
+syn_reports = $(SYN_BUILD)/$(1)/reports/asap7/$(call block_module,$(1))/$(call syn_variant,$(1),$(2))
+
+# Abstract of a block as the flow's BLOCKS reads it in the parent's build
+# folder: the LEF, the slow corner as the typical and slow view, the fast
+# corner as the fast view, and the GDS, each a link to the block's own run
+block_link_dir = $(SYN_BUILD)/$(1)/results/asap7/$(1)_$(2)/$(SYN_RUN_SIZE)_blocks
+block_links = $(call block_link_dir,$(1),$(2))/$(2).lef:$(2).lef \
+  $(call block_link_dir,$(1),$(2))/$(2)_typ.lib:$(2)_WC.lib \
+  $(call block_link_dir,$(1),$(2))/$(2)_slow.lib:$(2)_WC.lib \
+  $(call block_link_dir,$(1),$(2))/$(2)_fast.lib:$(2)_BC.lib \
+  $(call block_link_dir,$(1),$(2))/6_final.gds:6_final.gds
+
+# Odb of each stage that a block's abstract can be taken from
+stage_odb_floorplan := 2_floorplan
+stage_odb_place := 3_place
+stage_odb_cts := 4_cts
+stage_odb_grt := 5_1_grt
+stage_odb_route := 5_route
+stage_odb_finish := 6_final
 
 # One flow run: synthesis of SYN_RUN_UNIT at SYN_RUN_SIZE and the slow-corner
 # report of its netlist, then with SYN_RUN_LAYOUT the layout up to PNR_STAGE
@@ -143,6 +183,7 @@ SYN_RUN_STAGE = $(PNR_STAGE)
 syn_run = cd $(SYN_BUILD)/$(SYN_RUN_UNIT) && $(call syn_env,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE)) \
   TMPDIR=/tmp $(MAKE) --no-print-directory -f $$FLOW_HOME/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
 SYN_RUN_REPORTS = $(call syn_reports,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE))
+SYN_RUN_RESULTS = $(call syn_results,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE))
 
 .PHONY: synth synth-buffered pnr gls syn-run
 
@@ -152,6 +193,31 @@ syn-run:
 	@for list in rtl/common_asap7.f $(call unit_lists,$(call block_module,$(SYN_RUN_UNIT))); do \
 	  [ -f $$list ] || { echo "$(SYN_RUN_UNIT): missing file list $$list"; exit 1; }; done
 	mkdir -p $(SYN_BUILD)/$(SYN_RUN_UNIT)
+ifneq ($(call syn_parent,$(SYN_RUN_UNIT)),)
+	@$(foreach block,$($(SYN_RUN_UNIT)_BLOCKS),[ $(call block_module,$(block)) = $(block) ] || { \
+	  echo "$(SYN_RUN_UNIT): $(block) is $(call block_module,$(block)) under other parameters, whose abstract a parent cannot tell apart yet"; \
+	  exit 1; };)
+	@failed=; for block in $($(SYN_RUN_UNIT)_BLOCKS); do \
+	  $(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$$block SYN_RUN_SIZE=$(SYN_RUN_SIZE) \
+	    SYN_RUN_LAYOUT=1 PNR_STAGE=$(PNR_BLOCK_STAGE) || failed="$$failed $$block"; \
+	done; [ -z "$$failed" ] || [ $(PNR_BLOCK_STAGE) != finish ] || { \
+	  echo "$(SYN_RUN_UNIT): blocks not signed off:$$failed"; exit 1; }
+	$(foreach block,$($(SYN_RUN_UNIT)_BLOCKS),mkdir -p $(call block_link_dir,$(SYN_RUN_UNIT),$(block)) && \
+	  $(foreach link,$(call block_links,$(SYN_RUN_UNIT),$(block)),ln -sfn \
+	    $(call syn_results,$(block),$(SYN_RUN_SIZE))/$(lastword $(subst :, ,$(link))) $(firstword $(subst :, ,$(link))) &&) \
+	  [ $(call syn_results,$(block),$(SYN_RUN_SIZE))/$(block).lef -nt $(call syn_results,$(block),$(SYN_RUN_SIZE))/1_2_yosys.v ] || { \
+	    echo "$(SYN_RUN_UNIT): no abstract of $(block) from its netlist"; exit 1; };)
+	$(syn_run) results/asap7/$(SYN_RUN_UNIT)/$(call syn_variant,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE))/1_2_yosys.v
+	@# OpenROAD does not read parameters on an instance of a macro
+	awk -v blocks="$($(SYN_RUN_UNIT)_BLOCKS)" 'BEGIN { count = split(blocks, list, " "); \
+	    for (i = 1; i <= count; i++) block[list[i]] = 1 } \
+	  skip && /^ *\) / { sub(/^ *\) /, ""); print head $$0; skip = 0; next } \
+	  skip { next } \
+	  $$2 == "#(" && ($$1 in block) { head = "  " $$1 " "; skip = 1; next } \
+	  { print }' $(SYN_RUN_RESULTS)/1_2_yosys.v > $(SYN_RUN_RESULTS)/1_2_yosys.v.blocks
+	mv $(SYN_RUN_RESULTS)/1_2_yosys.v.blocks $(SYN_RUN_RESULTS)/1_2_yosys.v
+	@echo "$(SYN_RUN_UNIT): $$(grep -c -E '^ *($(subst $(eval) ,|,$($(SYN_RUN_UNIT)_BLOCKS))) ' $(SYN_RUN_RESULTS)/1_2_yosys.v) block instances"
+endif
 ifeq ($(SYN_RUN_UNIT),kn_top)
 	$(syn_run) results/asap7/kn_top/$(SYN_RUN_SIZE)/1_2_yosys.v
 	@command -v sta > /dev/null || { echo "sta (OpenSTA) is not on PATH"; exit 1; }
@@ -181,6 +247,12 @@ ifneq ($(SYN_RUN_LAYOUT),)
 	  echo "$(SYN_RUN_UNIT): no port bits or cell area in the synthesized netlist"; exit 1; }; \
 	echo "$(SYN_RUN_UNIT): $$pins pins, $$area um2 of cells"; \
 	export KN_PINS=$$pins KN_CELL_AREA=$$area; $(syn_run) $(SYN_RUN_STAGE)
+ifneq ($(and $(filter $(SYN_RUN_UNIT),$(MACRO_BLOCKS)),$(filter-out finish,$(SYN_RUN_STAGE))),)
+	@# Abstract of a block stopped early, for a trial of its parent
+	[ -n "$(stage_odb_$(SYN_RUN_STAGE))" ] && [ $(SYN_RUN_STAGE) != floorplan ] || { \
+	  echo "$(SYN_RUN_UNIT): no abstract before pin placement ($(SYN_RUN_STAGE))"; exit 1; }
+	$(syn_run) do-generate_abstract ABSTRACT_SOURCE=$(stage_odb_$(SYN_RUN_STAGE))
+endif
 	@[ "$(SYN_RUN_STAGE)" = finish ] || { echo "$(SYN_RUN_UNIT): stopped at $(SYN_RUN_STAGE), not signed off"; exit 1; }
 ifneq ($($(SYN_RUN_UNIT)_CLOCK_REPORT),)
 	$(syn_run) run RUN_SCRIPT=$(CURDIR)/$($(SYN_RUN_UNIT)_CLOCK_REPORT) RUN_LOG_NAME_STEM=kn_clock \
@@ -191,6 +263,10 @@ endif
 	  KN_TIMING_STAGE=final KN_REPORT=$(SYN_RUN_REPORTS)/kn_signoff.rpt \
 	  || { grep -E '^(unrouted|drc|slack|signoff)' $(SYN_RUN_REPORTS)/kn_signoff.rpt; exit 1; }
 	grep -E '^(unrouted|drc|slack|signoff)' $(SYN_RUN_REPORTS)/kn_signoff.rpt
+ifneq ($(filter $(SYN_RUN_UNIT),$(MACRO_BLOCKS)),)
+	$(syn_run) generate_abstract
+endif
+	$(syn_run) elapsed | tee $(SYN_RUN_REPORTS)/kn_elapsed.rpt
 endif
 
 # Units run one after the other, and every unit runs even when one fails
@@ -231,7 +307,28 @@ synth-buffered:
 	  --groups '$(HIER_BUFFER_GROUPS)' $(HIER_BUFFER_ARGS)
 
 pnr:
-	@$(call syn_each,$(or $(UNIT),$(LAYOUT_UNITS)),layout,1)
+	@$(call syn_each,$(or $(UNIT),$(LAYOUT_UNITS) $(PARENT_UNITS)),layout,1)
+
+# Port budgets of the blocks of a parent that its synthesis keeps as modules
+# (kn_data, kn_tagpipe), measured in its layout-size netlist and written to
+# syn/budgets/<parent>.tcl, which syn/constraint.sdc reads
+.PHONY: port-budgets
+port-budgets: SYN_RUN_UNIT = $(UNIT)
+port-budgets: SYN_RUN_SIZE = layout
+port-budgets:
+	@[ -n "$(UNIT)" ] && [ -n "$($(UNIT)_BLOCKS)" ] && [ -n "$(filter $(UNIT),$(HIERARCHICAL_UNITS))" ] || { \
+	  echo "port-budgets: UNIT must be a parent whose synthesis keeps its blocks ($(filter $(PARENT_UNITS),$(HIERARCHICAL_UNITS)))"; exit 1; }
+	@command -v sta > /dev/null || { echo "sta (OpenSTA) is not on PATH"; exit 1; }
+	$(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$(UNIT) SYN_RUN_SIZE=layout
+	mkdir -p syn/budgets
+	libs="$$($(syn_run) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; [ -n "$$libs" ] || { echo "no slow-corner Liberty files"; exit 1; }; \
+	KN_PARENT=$(UNIT) KN_LIB_FILES="$$libs" KN_NETLIST=$(call syn_results,$(UNIT),layout)/1_2_yosys.v \
+	  KN_SDC=$(CURDIR)/syn/constraint.sdc KN_OUTPUT=$(CURDIR)/syn/budgets/$(UNIT).tcl \
+	  KN_BLOCKS="$(sort $(foreach block,$($(UNIT)_BLOCKS),$(call block_module,$(block))))" \
+	  KN_SOURCE="make synth UNIT=$(UNIT) SIZE=layout" \
+	  sta -no_splash -exit $(CURDIR)/syn/port_budgets.tcl
+	@cat syn/budgets/$(UNIT).tcl
+
 
 # Gate-level reset check from X of each laid-out block's layout-size netlist,
 # with the block's inputs tied off by its wrapper syn/gls/<block>.sv
