@@ -143,12 +143,12 @@ syn_layout_params = $(foreach p,$(LAYOUT_PARAMS),$(if $(shell grep -E -q \
 syn_block_params = $(if $(filter layout,$(2)),$(call syn_layout_params,$(call block_module,$(1)))) \
   $(subst =, ,$($(1)_PARAMS))
 # The layout of a parent reads its blocks as macros and has a build variant of
-# its own (<size>_blocks).
+# its own (<size>_blocks). Its own logic is small enough to map flat.
 syn_parent = $(if $(SYN_RUN_LAYOUT),$($(1)_BLOCKS))
 syn_env = KN_UNIT=$(call block_module,$(1)) KN_SIZE=$(2) \
   KN_VERILOG_FILES="$(addprefix $(CURDIR)/,$(call syn_sources,$(call block_module,$(1)),$(2)))" \
   KN_TOP_PARAMS="$(subst $$,\$$,$(call syn_block_params,$(1),$(2)))" \
-  KN_HIERARCHICAL=$(if $(filter $(1),$(HIERARCHICAL_UNITS)),1,0) \
+  KN_HIERARCHICAL=$(if $(and $(filter $(1),$(HIERARCHICAL_UNITS)),$(if $(call syn_parent,$(1)),,1)),1,0) \
   KN_MACRO_BLOCK=$(if $(filter $(1),$(MACRO_BLOCKS)),1,0) \
   KN_BLOCKS="$(call syn_parent,$(1))"
 syn_variant = $(2)$(if $(call syn_parent,$(1)),_blocks)
@@ -231,6 +231,13 @@ ifeq ($(SYN_RUN_UNIT),kn_top)
 	  --units '$(HIER_UNITS)' --paths '$(HIER_PATHS)'
 	$(MAKE) --no-print-directory synth-buffered SIZE=$(SYN_RUN_SIZE)
 else
+	@# The flow copies the SDC at synthesis, so a newer budget table of this
+	@# block puts a fresh copy in place, and every step from 1_synth runs again
+	@for table in $(wildcard syn/budgets/*.tcl); do \
+	  if [ -f $(SYN_RUN_RESULTS)/1_2_yosys.sdc ] && [ $$table -nt $(SYN_RUN_RESULTS)/1_2_yosys.sdc ] \
+	    && grep -q '^  $(call block_module,$(SYN_RUN_UNIT)) ' $$table; then \
+	    echo "$(SYN_RUN_UNIT): port budgets of $$table"; cp syn/constraint.sdc $(SYN_RUN_RESULTS)/1_2_yosys.sdc; fi; \
+	done
 	$(syn_run) synth
 	$(syn_run) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=kn_synth_timing \
 	  KN_REPORT=$(SYN_RUN_REPORTS)/kn_synth_timing.rpt \
@@ -319,8 +326,8 @@ port-budgets:
 	@[ -n "$(UNIT)" ] && [ -n "$($(UNIT)_BLOCKS)" ] && [ -n "$(filter $(UNIT),$(HIERARCHICAL_UNITS))" ] || { \
 	  echo "port-budgets: UNIT must be a parent whose synthesis keeps its blocks ($(filter $(PARENT_UNITS),$(HIERARCHICAL_UNITS)))"; exit 1; }
 	@command -v sta > /dev/null || { echo "sta (OpenSTA) is not on PATH"; exit 1; }
-	$(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$(UNIT) SYN_RUN_SIZE=layout
-	mkdir -p syn/budgets
+	mkdir -p $(SYN_BUILD)/$(UNIT) syn/budgets
+	$(syn_run) results/asap7/$(UNIT)/layout/1_2_yosys.v
 	libs="$$($(syn_run) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; [ -n "$$libs" ] || { echo "no slow-corner Liberty files"; exit 1; }; \
 	KN_PARENT=$(UNIT) KN_LIB_FILES="$$libs" KN_NETLIST=$(call syn_results,$(UNIT),layout)/1_2_yosys.v \
 	  KN_SDC=$(CURDIR)/syn/constraint.sdc KN_OUTPUT=$(CURDIR)/syn/budgets/$(UNIT).tcl \
