@@ -79,6 +79,15 @@ because it was not signed off. A unit of more than 40,000 cells after
 synthesis (``PNR_MAX_CELLS``) is refused before floorplan, because a layout
 of about 60,000 cells needs 18 GB, which is all a run can have here.
 
+Every OpenROAD step runs with three threads (``NUM_CORES`` in syn/config.mk,
+which a command line can change), where the flow would take every core of
+the machine. A signed-off run ends with the flow's table of the elapsed time
+and peak memory of each step, which is also kept as ``kn_elapsed.rpt`` beside
+``kn_signoff.rpt`` (section "Run time of a layout"). Note that the flow
+synthesizes a unit again whenever syn/constraint.sdc is newer than its
+synthesis, so an edit of the SDC sends every block back to Yosys and through
+every step after it.
+
 RAM mapping
 -----------
 
@@ -336,34 +345,40 @@ acknowledgement entry, where the default is the read-line lane).
 
 The blocks and the modules each holds are listed with their results under
 "Results". Every module of the layout build with cells lies in exactly one
-block, except the logic below, which no block holds yet.
+block, except the logic of each parent outside its blocks, below. The cell
+counts are those of the flow's Yosys step at the layout size with the
+parent's blocks as black boxes (``SYNTH_BLACKBOXES``) and the rest mapped
+flat, from its statistics, without the block instances.
 
-.. list-table:: Logic of the layout build in no block
+.. list-table:: Logic of each parent outside its blocks
    :header-rows: 1
 
    * - module
      - logic outside its blocks
+     - cells
    * - ``kn_tagpipe``
-     - the pipe registers from T2 to T6 with the lookup corrections, the admission count and the replay reservations, and the T3 logic, which has no clock of its own: ``kn_tp_correct``, ``kn_tp_decide`` and ``kn_stash``
-   * - ``kn_mem``
-     - the AR queue, the fill port with the forward copy register, and the error queues
+     - the pipe registers from T2 to T6 with the lookup corrections, the admission count and the replay reservations, and the T3 logic, which has no clock of its own: ``kn_tp_prep``, ``kn_tp_correct``, ``kn_tp_decide`` and ``kn_stash``
+     - 24,249
    * - ``kn_data``
      - the access, read, modify and write stage registers, the row locks, the write-data buffer port and the ``kn_amo_alu`` of the modify stage
+     - 19,815
+   * - ``kn_mem``
+     - the AR queue, the fill port with the forward copy register, and the error queues
+     - 2,891
    * - ``kn_slice``
      - the error arbiter toward the register block
+     - 336
+   * - ``kn_dist``
+     - none, one tie cell
+     - 1
    * - ``kn_top``
      - the reset synchronizer and the AND of the slices' initialization
+     - 7
 
 ``kn_dist`` and ``kn_dist_port`` hold no such logic, because ``kn_dist`` only
 wires its ports and response lanes to the networks and ``kn_dist_port`` is a
-block as a whole. The logic above is not laid out yet. It belongs in a block
-of its parent with the parent's blocks as hard macros, which the flow supports
-with the abstracts (LEF and Liberty views) of their own layouts, and which
-``make pnr`` does not do yet. We tried the first step on ``kn_dist_port`` with
-its four parts as black boxes (the flow's ``SYNTH_BLACKBOXES``). Yosys kept
-the parameters on the black-box instances, which OpenROAD's Verilog reader
-rejects, and with the parameters removed the link stopped for want of a LEF
-view of each part.
+block as a whole. The logic of each parent is laid out in the layout of that
+parent, with its blocks as hard macros (section "Hierarchical layout").
 
 A replicated block stands for every instance of its module: ``kn_data_bank``
 for the four banks, and every block of a slice for both slices. Two blocks
@@ -385,24 +400,176 @@ The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 which is read for both corners. The floorplan uses 40% core utilization, a
 placement density of 0.60 and a 2 um halo around every macro.
 
-A block with many ports for its logic gets a larger die than 40% utilization
-gives, because the pins must fit on its edge. The pin placer puts a pin on
-every other routing track of M4 on the left and right edges and of M5 on the
-top and bottom, 96 nm apart, and keeps the corners free, which gives about 10
-positions per um of die perimeter (1,192 on the 30 um die of ``kn_tp_errors``).
+A block with many ports for its logic can need a larger die than 40%
+utilization gives, because the pins must fit on its edge. The pin placer puts
+pins on two layers in each direction, M2 and M4 on the left and right edges
+and M3 and M5 on the top and bottom, on every other track of each, and keeps
+the corners free, which gives about 24 positions per um of die perimeter.
 ``make pnr`` counts the port bits of the synthesized netlist and allows
-0.125 um of die perimeter per pin, about 80% of those positions. Where the
-utilization die would be smaller, the block gets a square die of that perimeter
-with a 5 um core margin (syn/config.mk). For example, ``kn_tp_commit`` has
-1,632 pins and 162 um2 of cells, so it is laid out on a 51 x 51 um die instead
-of about 22 x 22 um, where its first run had found only 856 pin positions.
-Every other block laid out so far fits its pins on the utilization die. Of
-the blocks not laid out yet, ``kn_data_read`` (3,663 pins, 1,360 um2 of cells)
-and ``kn_data_port`` (3,990 pins, 1,885 um2) get dies of 115 and 125 um,
-where 40% utilization would give about 60 and 71 um (pin counts and areas from
-``make synth UNIT=kn_data_read SIZE=layout`` and ``make synth
-UNIT=kn_data_port SIZE=layout``). ``kn_data_bank`` keeps its own die for the
-macro array.
+0.0625 um of die perimeter per pin, about two thirds of those positions.
+Where the utilization die would be smaller, the block gets a square die of
+that perimeter with a 5 um core margin (syn/config.mk). With these figures
+only ``kn_tp_commit`` (1,632 pins and 162 um2 of cells) gets a pin-bound
+die, 26 um against 22 um, and ``kn_data_port`` (3,990 pins, 1,885 um2) and
+``kn_data_read`` (3,663 pins, 1,360 um2) keep their utilization dies of
+about 71 and 60 um (pin counts and areas from ``make synth UNIT=<block>
+SIZE=layout``). The pins used to go on M4 and M5 alone, with 0.125 um each,
+which gave those two blocks dies of 125 and 115 um, about three times the
+area. ``kn_data_bank`` keeps its own die for the macro array.
+
+Hierarchical layout
+-------------------
+
+``make pnr UNIT=<parent>`` lays out a parent with its blocks as hard macros,
+from the same configuration and SDC as the blocks, and signs it off as a
+block. The parents are ``kn_tagpipe``, ``kn_data``, ``kn_mem`` and
+``kn_dist`` (``PARENT_UNITS`` in syn/flow.mk, each with its blocks in
+``<parent>_BLOCKS``), and ``make pnr`` without ``UNIT`` runs them after the
+blocks. A run goes through four steps.
+
+#. Every block runs ``make pnr UNIT=<block>`` in turn, in the block's own
+   build folder. A block laid out before is not laid out again, because the
+   flow finds its steps up to date, and only its sign-off check is repeated.
+   After the check passes, the flow's ``generate_abstract`` target writes the
+   abstract of the routed block beside its results: a LEF view with the
+   outline, the pins and an obstruction on every layer the block uses, and a
+   Liberty timing model per corner (``<block>_WC.lib``, ``<block>_BC.lib``)
+   from the extracted parasitics and the propagated clock. The parent stops
+   if a block is not signed off.
+#. The parent names its blocks in the flow's ``BLOCKS``, which adds each
+   block's views to the LEFs and libraries and its GDS to the final merge.
+   The flow looks for them in ``results/asap7/<parent>_<block>/`` of the
+   parent's folder, and make links them there from the block's own run: the
+   LEF, the WC model as the typical and slow views, the BC model as the fast
+   view and the final GDS (syn/config.mk reads the slow views at WC and the
+   fast views at BC). We do not let the flow build a missing block itself,
+   because its rule lays the block out a second time in the parent's folder,
+   without our die size and sign-off check, and expects typical, fast and
+   slow views where an abstract of our two corners has WC and BC views.
+#. The parent is synthesized with the blocks as black boxes. Yosys does that
+   for every module that a library names, so the links are enough. The
+   parent's own logic is mapped flat, ``kn_data`` and ``kn_tagpipe``
+   included, since without the blocks it is small. Yosys keeps the
+   parameters on a black-box instance, which OpenROAD's Verilog reader
+   rejects, so make removes them from the block instances of the netlist.
+   The parent layout has a build variant of its own (``layout_blocks``),
+   apart from the flat netlist of ``make synth UNIT=<parent> SIZE=layout``.
+#. The parent goes through floorplan, placement, clock tree, routing and the
+   sign-off check like a block. Each block instance counts as one cell
+   against the 40,000-cell limit. The macro placer places the blocks with
+   the 2 um halo, and the flow gives a parent with ``BLOCKS`` the platform's
+   parent power grid, whose M5 and M6 stripes cover the die and connect to
+   every block on M6.
+
+A block that a parent reads is always laid out for it, whether it runs alone
+or inside its parent, so both runs are the same run. It routes on M2 to M5
+under the platform's block power grid, with its power pins on M5 and nothing
+above, and its RAM macros are connected from M4 to M5 as in the default grid
+(syn/kn_block_pdn.tcl). The parent's grid then crosses the block on M6 and
+its signals pass over the block on M6 and M7. This holds for every block of
+the layout build except ``kn_csr``, ``kn_maint``, ``kn_ingress`` and
+``kn_mshr``, whose parents are not laid out, so the blocks that were signed
+off on M2 to M7 under the default grid have to be laid out again before a
+parent can read them.
+
+``PNR_BLOCK_STAGE`` stops the blocks of a parent run at an earlier step
+(``place`` or later, since the pins are placed in placement) and takes their
+abstracts from that step, for a trial of the parent. Such a run is never a
+sign-off, and the next full run of the block writes its abstract again from
+the routed design.
+
+Two cases are not handled yet. A block that is a module under other
+parameters than its defaults (``kn_dist_port_io``, ``kn_dist_rsp_ack``) has
+the name of its module in its abstract, so ``kn_dist`` would see two
+different abstracts of ``kn_dist_port`` and of ``kn_dist_rsp``, and
+``make pnr UNIT=kn_dist`` stops with a message before it lays anything out.
+The variants need a module name of their own. ``kn_slice`` and ``kn_top``
+are not parents here, because a parent that is itself a block would have to
+stay under M5, where its own blocks already have their grids, and the
+platform's grids leave no layer for a third level.
+
+Run time of a layout
+--------------------
+
+A layout spends most of its time in detailed routing, and on our shared
+machine most of that time waiting for a processor. Every step writes its
+elapsed time, CPU time and peak memory at the end of its log (under
+``logs/asap7/<block>/layout/`` of the build folder), and the figures below
+come from those logs. The machine ran other syntheses, simulations and
+compiles at the same time, with a load average between 32 and 65 on its 8
+cores.
+
+.. list-table:: Steps of two layout runs
+   :header-rows: 1
+
+   * - step
+     - ``kn_data_port``, first run: time, peak memory
+     - ``kn_mem_stat``: time, peak memory
+   * - synthesis (Yosys and the odb)
+     - 51 s, 0.36 GB
+     - 40 s, 0.30 GB
+   * - floorplan, tap cells, power grid
+     - 25 s, 0.41 GB
+     - 77 s, 0.32 GB
+   * - placement with pin placement
+     - 2 min 42 s, 0.80 GB
+     - 8 min 8 s, 0.42 GB
+   * - clock tree
+     - 37 s, 0.62 GB
+     - 71 s, 0.35 GB
+   * - global routing with its repair
+     - 2 min 48 s, 0.94 GB
+     - 5 min 19 s, 0.45 GB
+   * - detailed routing
+     - stopped after 13 min 30 s at 20% of its first pass, 7.7 GB
+     - 37 min 53 s, 3.6 GB
+   * - fill, merge and final report
+     - not reached
+     - 1 min 53 s, 0.44 GB
+   * - whole run
+     - not finished
+     - 56 min
+
+``kn_data_port`` (16,779 cells, 3,990 pins) ran on the 125 um die that the
+old pin rule gave it, with three threads. Every step up to global routing
+took 7 minutes 23 seconds in all. Detailed routing then needed 4 minutes 35
+seconds and 3.7 GB for the first 10% of its first pass and 8 minutes 13
+seconds and 6.3 GB for 20%, and it was stopped at 7.7 GB, because at that
+rate the first pass alone would have taken about 40 minutes and over 20 GB.
+The router's memory grew with the part of the die it had routed, by about
+260 MB per percent. We repeated the first 10% of that pass on the same
+global route with the router alone, and it reached 3.3 to 3.5 GB by 10%
+with the flow's arguments, without the maze log that they ask for and with
+glibc held to two malloc arenas alike. ``kn_mem_stat`` (2,678 cells, a 47 um die, the block rules of
+section "Hierarchical layout") was signed off in 56 minutes, 38 of them in
+detailed routing: six passes, the first of 12 minutes 53 seconds with 606
+violations left, the second of 9 minutes 52 seconds with 69, and the last
+with none.
+
+The CPU time of the same steps shows where the time goes. The router of
+``kn_mem_stat`` used 838 CPU seconds in its 38 minutes, 0.36 of one core
+although it had three threads, and that of ``kn_data_port`` 0.52 of a core,
+while its placement, clock tree and global routing got between 1.2 and 1.6
+cores. So about two
+thirds or more of the elapsed time of detailed routing was spent waiting for
+a core, and the elapsed time of a layout here depends on the load of the
+machine far more than on its cell count. Before this configuration the flow
+gave every OpenROAD step all 8 cores of the machine, which added 8 runnable
+threads per layout to that load and, with the router, memory for every
+thread.
+
+The configuration now does three things against this. Each run takes three
+threads. Pins go on two layers per edge, which shrinks the dies that their
+pins set (``kn_data_port`` from 125 to 71 um, ``kn_data_read`` from 115 to
+60 um), and with them the area that the router works through and the memory
+it takes. And a block that a parent reads routes on M2 to M5 only, which
+leaves M6 and M7 to the parent. The earlier runs of ``kn_csr`` (2 hours 53
+minutes), ``kn_dist_rsp`` (4 hours 18 minutes) and ``kn_ingress`` (2 hours
+51 minutes and 16 GB) left no step logs, so how their time and memory split
+over the steps is not known beyond their notes that most of it was detailed
+routing. By the growth measured here, the router's memory on the large die
+of a block with many pins and eight threads would account for the 16 GB of
+``kn_ingress``, but that is not measured.
 
 Constraints
 -----------
@@ -428,6 +595,12 @@ Constraints
    * - reference of the port delays in a unit build
      - the clock at one of the unit's registers
      - the units on both sides of a port hang off one balanced tree, see below
+   * - input delay, max, of a block input that its parent drives from its own registers
+     - the arrival measured in the parent, plus 235 ps
+     - syn/budgets/<parent>.tcl, see below
+   * - output delay, max, of a block output that feeds its parent's registers
+     - the delay measured behind it in the parent, plus 235 ps
+     - syn/budgets/<parent>.tcl, see below
    * - output delay of ``rdata_o`` in ``kn_data_bank``, max
      - 1,280 ps
      - the read stage of ``kn_data`` behind the port, see below
@@ -503,6 +676,91 @@ signed off. The row and way then enter ``kn_data_port``
 and ``kn_data_bank`` on inputs that their own builds time with the common
 705 ps input budget, although they arrive after the issue logic, so for this
 path only the ``kn_data`` synthesis and ``kn_top`` time the whole.
+
+Ports that a parent connects to its own registers take their budget from
+the parent. ``make port-budgets UNIT=<parent>`` times the parent's
+layout-size netlist with OpenSTA (syn/port_budgets.tcl) and writes the
+table syn/budgets/<parent>.tcl, which is generated and must not be edited by
+hand. It needs a parent whose synthesis keeps its blocks as modules, so it
+runs for ``kn_data`` and ``kn_tagpipe``. For every bit of every block port
+the script walks the parent's own logic from the pin. An input whose fan-in
+reaches only the parent's registers gets the latest arrival at the pin, and
+an output whose fan-out ends only at the parent's registers gets the period
+less the earliest required time at its loads, which is the parent's logic
+behind it with the setup time. A port that meets another block, a port of
+the parent or a kept submodule of the parent (``kn_amo_alu``) on the way is
+left out and keeps the common budget, and so does any port with a bit that
+does not qualify. Ports of a replicated block take the worst of its
+instances. The SDC gives a port in the table its figure plus 10% of the
+period (235 ps) for the wires between the blocks, which the synthesis does
+not have, so a port can end up with more or with less than the common
+705 ps. The budgets of ``rdata_o`` and ``issue_rec_o`` above come after
+the table and take precedence.
+
+For ``kn_data``, 17 of the 146 block ports qualify (``make port-budgets
+UNIT=kn_data`` on the netlist of ``make synth UNIT=kn_data SIZE=layout``).
+
+.. list-table:: Port budgets of the kn_data blocks from the kn_data synthesis
+   :header-rows: 1
+
+   * - block
+     - port
+     - direction
+     - measured (ps)
+     - max delay (ps)
+   * - ``kn_data_bank``
+     - ``count_o``
+     - output
+     - 700.9
+     - 935.9
+   * - ``kn_data_issue``
+     - ``busy_next_i``
+     - input
+     - 285.6
+     - 520.6
+   * - ``kn_data_issue``
+     - ``issue_bank_o``
+     - output
+     - 73.1
+     - 308.1
+   * - ``kn_data_issue``
+     - ``issue_full_o``
+     - output
+     - 63.1
+     - 298.1
+   * - ``kn_data_issue``
+     - ``lock_set_i``, ``lock_way_i``
+     - input
+     - 115.2, 114.0
+     - 350.2, 349.0
+   * - ``kn_data_port``
+     - ``full_i``, ``full_valid_i``, ``wr_i``
+     - input
+     - 111.0, 118.5, 110.1
+     - 346.0, 353.5, 345.1
+   * - ``kn_data_read``
+     - ``data_o``, ``double_o``
+     - output
+     - 79.8, 85.8
+     - 314.8, 320.8
+   * - ``kn_data_read``
+     - ``rd_i``, ``rd_valid_i``, ``wdata_i``
+     - input
+     - 115.2, 233.3, 104.7
+     - 350.2, 468.3, 339.7
+   * - ``kn_fill_merge``
+     - ``ack_take_o``, ``rsp_take_o``, ``starve_o``
+     - output
+     - 469.7, 460.5, 126.5
+     - 704.7, 695.5, 361.5
+
+The row lock inputs of ``kn_data_issue`` that kept its second layout from
+sign-off by 1.3 ps now get 350 ps instead of 705 ps. ``count_o`` of
+``kn_data_bank`` goes the other way: the queue count reaches the issue
+logic through 700.9 ps of ``kn_data`` logic, so the bank has 1,414 ps
+to produce it where the common budget left 1,645 ps. A table is measured again whenever the parent's RTL changes,
+and a block whose table is newer than the copy of the SDC in its build
+folder takes a fresh copy and runs again from ``1_synth``.
 
 The one exception is the reset port of ``kn_top``. There ``rst_ni`` reaches
 only the reset synchronizer, which is cleared asynchronously and releases the

@@ -197,10 +197,14 @@ ifneq ($(call syn_parent,$(SYN_RUN_UNIT)),)
 	@$(foreach block,$($(SYN_RUN_UNIT)_BLOCKS),[ $(call block_module,$(block)) = $(block) ] || { \
 	  echo "$(SYN_RUN_UNIT): $(block) is $(call block_module,$(block)) under other parameters, whose abstract a parent cannot tell apart yet"; \
 	  exit 1; };)
-	@failed=; for block in $($(SYN_RUN_UNIT)_BLOCKS); do \
-	  $(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$$block SYN_RUN_SIZE=$(SYN_RUN_SIZE) \
-	    SYN_RUN_LAYOUT=1 PNR_STAGE=$(PNR_BLOCK_STAGE) || failed="$$failed $$block"; \
-	done; [ -z "$$failed" ] || [ $(PNR_BLOCK_STAGE) != finish ] || { \
+	@# A block already routed from its current netlist is finished and signed
+	@# off whatever PNR_BLOCK_STAGE says
+	@failed=; $(foreach block,$($(SYN_RUN_UNIT)_BLOCKS),stage=$(PNR_BLOCK_STAGE); \
+	  [ $(call syn_results,$(block),$(SYN_RUN_SIZE))/6_final.odb -nt \
+	    $(call syn_results,$(block),$(SYN_RUN_SIZE))/1_2_yosys.v ] && stage=finish; \
+	  $(MAKE) --no-print-directory syn-run SYN_RUN_UNIT=$(block) SYN_RUN_SIZE=$(SYN_RUN_SIZE) \
+	    SYN_RUN_LAYOUT=1 PNR_STAGE=$$stage || failed="$$failed $(block)";) \
+	[ -z "$$failed" ] || [ $(PNR_BLOCK_STAGE) != finish ] || { \
 	  echo "$(SYN_RUN_UNIT): blocks not signed off:$$failed"; exit 1; }
 	$(foreach block,$($(SYN_RUN_UNIT)_BLOCKS),mkdir -p $(call block_link_dir,$(SYN_RUN_UNIT),$(block)) && \
 	  $(foreach link,$(call block_links,$(SYN_RUN_UNIT),$(block)),ln -sfn \
