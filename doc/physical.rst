@@ -755,11 +755,15 @@ UNIT=kn_data`` on the netlist of ``make synth UNIT=kn_data SIZE=layout``).
      - 704.7, 695.5, 361.5
 
 The row lock inputs of ``kn_data_issue`` that kept its second layout from
-sign-off by 1.3 ps now get 350 ps instead of 705 ps. ``count_o`` of
+sign-off by 1.3 ps now get 350 ps instead of 705 ps, and the third layout
+(``make pnr UNIT=kn_data_issue`` with the table) is signed off. Its worst
+setup path at WC is now the feedthrough from ``slot_way_i`` to
+``bank_read_o``, which keeps the common budget at both ends and meets the
+clock by 1.0 ps. ``count_o`` of
 ``kn_data_bank`` goes the other way: the queue count reaches the issue
 logic through 700.9 ps of ``kn_data`` logic, so the bank has 1,414 ps
-to produce it where the common budget left 1,645 ps. A table is measured again whenever the parent's RTL changes,
-and a block whose table is newer than the copy of the SDC in its build
+to produce it where the common budget left 1,645 ps. A table is measured
+again whenever the parent's RTL changes, and a block whose table is newer than the copy of the SDC in its build
 folder takes a fresh copy and runs again from ``1_synth``.
 
 The one exception is the reset port of ``kn_top``. There ``rst_ni`` reaches
@@ -1432,10 +1436,10 @@ macros, so both are flops, twice the bits of the old table.
      - byte counters
      - 2,678 (2)
      - 1,321.9
-     - 1,020.1 / 1,439.5
-     - 21.5 / 22.2
+     - 1,006.5 / 1,453.4
+     - 3.3 / 14.8
      - 0, 0
-     - 25 min, 3.1 GB
+     - 56 min, 3.6 GB (three threads, routed on M2 to M5 under the block power grid, pins on M4 and M5)
      - ``make synth UNIT=kn_mem_stat SIZE=layout``, ``make pnr UNIT=kn_mem_stat``
    * - ``kn_data_bank``
      - ``kn_data``
@@ -1451,11 +1455,11 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_data``
      - bank issue
      - 2,231 (0)
-     - 22.3
-     - -1.3 / 502.6, not signed off (second run, 3 ``bank_read_o`` outputs)
-     - 33.0 / 29.5
+     - 34.3, with the budgets measured in ``kn_data``
+     - 1.0 / 505.6 (third run, with the budgets measured in ``kn_data``)
+     - 30.7 / 27.8
      - 0, 0
-     - 23 min, 3.4 GB
+     - 32 min, 2.6 GB (three threads, M2 to M5, block power grid)
      - ``make synth UNIT=kn_data_issue SIZE=layout``, ``make pnr UNIT=kn_data_issue``
    * - ``kn_data_port``
      - ``kn_data``
