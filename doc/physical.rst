@@ -558,6 +558,18 @@ gave every OpenROAD step all 8 cores of the machine, which added 8 runnable
 threads per layout to that load and, with the router, memory for every
 thread.
 
+Two more runs show the other costs. The second ``kn_data_port`` run, on
+its 71 um utilization die and routed on M2 to M5 as a block of ``kn_data``,
+finished the first pass of detailed routing in 14 minutes 10 seconds with
+5.2 GB, where the first run had done 20% of it in 8 minutes 13 seconds with
+6.3 GB, and left 5,917 violations to the following passes. Its steps up to
+global routing took 34 minutes this time against 7 minutes in the first run
+(Yosys alone 457 seconds against 45 for the same netlist), which is the load
+of the machine again. In a trial run of ``kn_mem_wr`` up to placement, the
+macro placer took 24 minutes for the block's nine RAM macros, longer than
+all of its placement (17 minutes for 49,591 cells), where the two macros of
+``kn_mem_stat`` took 20 seconds.
+
 The configuration now does three things against this. Each run takes three
 threads. Pins go on two layers per edge, which shrinks the dies that their
 pins set (``kn_data_port`` from 125 to 71 um, ``kn_data_read`` from 115 to
@@ -671,8 +683,8 @@ and ``issue_full_o`` and ``fill_write_o`` meet by only 5.7 and 10.8 ps. All of
 these paths start at the row lock inputs (``lock_set_i`` and ``lock_way_i``),
 which the block build times with the 705 ps input budget, while ``kn_data``
 drives them from its stage registers and they arrive there by 115 ps in the
-same synthesis. The block keeps the common budget at those inputs and is not
-signed off. The row and way then enter ``kn_data_port``
+same synthesis. Those inputs now take the budget measured in ``kn_data``
+(below). The row and way then enter ``kn_data_port``
 and ``kn_data_bank`` on inputs that their own builds time with the common
 705 ps input budget, although they arrive after the issue logic, so for this
 path only the ``kn_data`` synthesis and ``kn_top`` time the whole.
