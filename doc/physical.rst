@@ -446,12 +446,16 @@ blocks. A run goes through four steps.
    because its rule lays the block out a second time in the parent's folder,
    without our die size and sign-off check, and expects typical, fast and
    slow views where an abstract of our two corners has WC and BC views.
-#. The parent is synthesized with the blocks as black boxes. Yosys does that
-   for every module that a library names, so the links are enough. The
-   parent's own logic is mapped flat, ``kn_data`` and ``kn_tagpipe``
-   included, since without the blocks it is small. Yosys keeps the
-   parameters on a black-box instance, which OpenROAD's Verilog reader
-   rejects, so make removes them from the block instances of the netlist.
+#. The parent is synthesized with the blocks as black boxes
+   (``SYNTH_BLACKBOXES``), and its own logic is mapped flat, ``kn_data`` and
+   ``kn_tagpipe`` included, since without the blocks it is small. The flow
+   would also take every module that a library names as a black box, but the
+   slang front end puts the generate loop variables of a black-box module on
+   its instances as parameters (``ch`` of ``kn_mem_stat``), which the
+   library cell does not have, so the Yosys step runs without the block
+   libraries. Yosys keeps these parameters and the real ones in the netlist,
+   which OpenROAD's Verilog reader rejects, so make removes them from the
+   block instances before the flow reads the netlist with the abstracts.
    The parent layout has a build variant of its own (``layout_blocks``),
    apart from the flat netlist of ``make synth UNIT=<parent> SIZE=layout``.
 #. The parent goes through floorplan, placement, clock tree, routing and the
@@ -477,6 +481,24 @@ parent can read them.
 abstracts from that step, for a trial of the parent. Such a run is never a
 sign-off, and the next full run of the block writes its abstract again from
 the routed design.
+
+The mechanism has been run on ``kn_mem`` as a trial (``make pnr
+UNIT=kn_mem PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_MAX_CELLS=50000``),
+with ``kn_mem_stat`` signed off as a block and ``kn_mem_wr``, which is over
+the cell limit, placed but not routed. Both abstracts were written and
+linked, the parent's Yosys step left 2,891 cells of its own and two block
+instances, and OpenROAD read the netlist with the two LEF views and timed it
+with their models: 2,893 cells with the blocks, 25,167 um2 of which 24,821
+are the blocks, and -52.6 ps at WC on a path from ``mshr_mem_req_i`` through
+``kn_mem_wr`` to ``mem_mshr_req_ready_o``, a path that the block build times
+with a port budget at each end. Floorplan gave a 253 um die, and the macro
+placer then stopped (MPL-0005), because it could not put a pin of
+``kn_mem_wr`` on M5 onto the parent's M5 tracks. The pins of a block sit on
+its own tracks, and its 150.296 um width is no multiple of the M3 and M5
+pitches, so in a mirrored orientation they leave the grid. Block dies whose
+sides are multiples of 2.16 um (a multiple of the M2 to M5 pitches and of
+the row height), or a placement of the blocks by script, are the next step
+and have not been tried.
 
 Two cases are not handled yet. A block that is a module under other
 parameters than its defaults (``kn_dist_port_io``, ``kn_dist_rsp_ack``) has

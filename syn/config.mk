@@ -54,17 +54,25 @@ export GDS_ALLOW_EMPTY = fake.*
 # A parent names its blocks in the flow's BLOCKS, which adds each block's
 # abstract to the LEFs and libraries and its GDS to the final merge. The
 # abstracts are those of the blocks' own runs, which syn/flow.mk links into
-# the paths that BLOCKS reads (results/asap7/<parent>_<block>/). The flow's
-# typical view of a block is its slow corner, which synthesis maps against
-# and which also makes the parent's synthesis keep the block as a black box.
-# The slow and fast views are the block's WC and BC models.
+# the paths that BLOCKS reads (results/asap7/<parent>_<block>/). The typical
+# and slow views of a block are its WC model, as synthesis maps against the
+# slow corner, and the fast view is its BC model.
 #
 # A block that a parent reads routes on M2 to M5 under the platform's block
 # power grid, whose pins are on M5. The parent's grid then crosses the block
 # on M6 and connects to it there, and the parent's signals pass over it on M6
 # and M7 (the platform's grid for a parent with BLOCKS).
+#
+# The parent's Yosys step (KN_BLOCKS_SYNTH) reads the blocks as black boxes
+# without their libraries, because the slang front end puts the generate
+# loop variables of a black-box module on its instances as parameters, which
+# the cell of a library does not have.
 ifneq ($(KN_BLOCKS),)
+ifeq ($(KN_BLOCKS_SYNTH),1)
+export SYNTH_BLACKBOXES = $(KN_BLOCKS)
+else
 BLOCKS = $(KN_BLOCKS)
+endif
 endif
 ifeq ($(KN_MACRO_BLOCK),1)
 export PDN_TCL = $(KN_SYN_DIR)kn_block_pdn.tcl
