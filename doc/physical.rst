@@ -495,10 +495,11 @@ with a port budget at each end. Floorplan gave a 253 um die, and the macro
 placer then stopped (MPL-0005), because it could not put a pin of
 ``kn_mem_wr`` on M5 onto the parent's M5 tracks. The pins of a block sit on
 its own tracks, and its 150.296 um width is no multiple of the M3 and M5
-pitches, so in a mirrored orientation they leave the grid. Block dies whose
-sides are multiples of 2.16 um (a multiple of the M2 to M5 pitches and of
-the row height), or a placement of the blocks by script, are the next step
-and have not been tried.
+pitches, so we expect that a mirrored placement takes them off the grid,
+but we have not checked this. Block dies whose sides are multiples of
+2.16 um (a multiple of the M2 to M5 pitches and of the row height), or a
+placement of the blocks by script, are the next step and have not been
+tried.
 
 Two cases are not handled yet. A block that is a module under other
 parameters than its defaults (``kn_dist_port_io``, ``kn_dist_rsp_ack``) has

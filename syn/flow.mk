@@ -4,7 +4,9 @@
 #   make synth UNIT=kn_tagpipe     one or more units (SIZE=full or layout)
 #   make synth-buffered            paths between the units of kn_top, buffered
 #   make pnr UNIT=kn_ingress       one block of the layout build to route
-#   make pnr                       every block of the layout build in turn
+#   make pnr UNIT=kn_data          a parent with its blocks as macros
+#   make pnr                       every block, then every parent
+#   make port-budgets UNIT=kn_data block port budgets measured in the parent
 #   make gls                       reset check of every block's netlist
 #   make gls-top                   top-level smoke test on the kn_top netlist
 
