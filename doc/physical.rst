@@ -429,7 +429,8 @@ blocks. A run goes through four steps.
 
 #. Every block runs ``make pnr UNIT=<block>`` in turn, in the block's own
    build folder. A block laid out before is not laid out again, because the
-   flow finds its steps up to date, and only its sign-off check is repeated.
+   flow finds its steps up to date, and only its synthesis timing report and
+   its sign-off check are repeated.
    After the check passes, the flow's ``generate_abstract`` target writes the
    abstract of the routed block beside its results: a LEF view with the
    outline, the pins and an obstruction on every layer the block uses, and a
@@ -462,8 +463,8 @@ blocks. A run goes through four steps.
    sign-off check like a block. Each block instance counts as one cell
    against the 40,000-cell limit. The macro placer places the blocks with
    the 2 um halo, and the flow gives a parent with ``BLOCKS`` the platform's
-   parent power grid, whose M5 and M6 stripes cover the die and connect to
-   every block on M6.
+   parent power grid, whose M5 and M6 stripes cover the die and whose M6
+   stripes connect to the M5 grid of every block.
 
 A block that a parent reads is always laid out for it, whether it runs alone
 or inside its parent, so both runs are the same run. It routes on M2 to M5
@@ -478,9 +479,10 @@ parent can read them.
 
 ``PNR_BLOCK_STAGE`` stops the blocks of a parent run at an earlier step
 (``place`` or later, since the pins are placed in placement) and takes their
-abstracts from that step, for a trial of the parent. Such a run is never a
-sign-off, and the next full run of the block writes its abstract again from
-the routed design.
+abstracts from that step, for a trial of the parent. A block that is
+already routed from its current netlist is finished and checked all the
+same. Such a run is never a sign-off, and the next full run of the block
+writes its abstract again from the routed design.
 
 The mechanism has been run on ``kn_mem`` as a trial (``make pnr
 UNIT=kn_mem PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_MAX_CELLS=50000``),
