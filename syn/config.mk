@@ -73,6 +73,11 @@ export SYNTH_BLACKBOXES = $(KN_BLOCKS)
 else
 BLOCKS = $(KN_BLOCKS)
 endif
+# The macro placer may mirror a block, which takes its pins off the parent's
+# tracks (MPL-0005 on kn_mem_wr), so the blocks are placed by script. The
+# ring of the parent's grid needs about 1.7 um outside the core.
+export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_parent_macros.tcl
+export CORE_MARGIN = 5
 endif
 ifeq ($(KN_MACRO_BLOCK),1)
 export PDN_TCL = $(KN_SYN_DIR)kn_block_pdn.tcl

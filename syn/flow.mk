@@ -214,6 +214,10 @@ ifneq ($(call syn_parent,$(SYN_RUN_UNIT)),)
 	  [ $(call syn_results,$(block),$(SYN_RUN_SIZE))/$(block).lef -nt $(call syn_results,$(block),$(SYN_RUN_SIZE))/1_2_yosys.v ] || { \
 	    echo "$(SYN_RUN_UNIT): no abstract of $(block) from its netlist"; exit 1; };)
 	$(syn_run) KN_BLOCKS_SYNTH=1 results/asap7/$(SYN_RUN_UNIT)/$(call syn_variant,$(SYN_RUN_UNIT),$(SYN_RUN_SIZE))/1_2_yosys.v
+	@# This Yosys step does not read the block libraries, which the flow takes
+	@# as its inputs once BLOCKS is set, so a newer abstract must not run it again
+	touch $(SYN_RUN_RESULTS)/1_1_yosys_canonicalize.rtlil
+	touch $(SYN_RUN_RESULTS)/1_2_yosys.sdc
 	@# OpenROAD does not read parameters on an instance of a macro
 	awk -v blocks="$($(SYN_RUN_UNIT)_BLOCKS)" 'BEGIN { count = split(blocks, list, " "); \
 	    for (i = 1; i <= count; i++) block[list[i]] = 1 } \
