@@ -493,15 +493,21 @@ instances, and OpenROAD read the netlist with the two LEF views and timed it
 with their models: 2,893 cells with the blocks, 25,167 um2 of which 24,821
 are the blocks, and -52.6 ps at WC on a path from ``mshr_mem_req_i`` through
 ``kn_mem_wr`` to ``mem_mshr_req_ready_o``, a path that the block build times
-with a port budget at each end. Floorplan gave a 253 um die, and the macro
-placer then stopped (MPL-0005), because it could not put a pin of
-``kn_mem_wr`` on M5 onto the parent's M5 tracks. The pins of a block sit on
-its own tracks, and its 150.296 um width is no multiple of the M3 and M5
-pitches, so we expect that a mirrored placement takes them off the grid,
-but we have not checked this. Block dies whose sides are multiples of
-2.16 um (a multiple of the M2 to M5 pitches and of the row height), or a
-placement of the blocks by script, are the next step and have not been
-tried.
+with a port budget at each end. In the first floorplan the macro placer
+stopped (MPL-0005), because it could not put a pin of ``kn_mem_wr`` on M5
+onto the parent's M5 tracks. The pins of a block sit on its own tracks, and
+its 150.296 um width is no multiple of the M3 and M5 pitches, so we expect
+that a mirrored placement took them off the grid, but we have not checked
+this. A parent therefore places its blocks by script
+(syn/kn_parent_macros.tcl), unturned, in rows from the lower left corner of
+the core, with each block's origin on a 2.16 um grid from the die origin (a
+multiple of the M2 to M5 pitches and of the row height), so that its pins
+stay on the parent's tracks. The ring of the parent grid did not fit the
+flow's 1 um core margin either, so a parent keeps 5 um. With both changes
+the floorplan of ``kn_mem`` placed the two blocks and the power grid added
+a grid over each of them, and the run went on into placement. It was still
+in global placement when these figures were taken, so clock tree, routing
+and the sign-off of a parent have not been run.
 
 Two cases are not handled yet. A block that is a module under other
 parameters than its defaults (``kn_dist_port_io``, ``kn_dist_rsp_ack``) has
