@@ -400,22 +400,30 @@ The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 which is read for both corners. The floorplan uses 40% core utilization, a
 placement density of 0.60 and a 2 um halo around every macro.
 
-A block with many ports for its logic can need a larger die than 40%
-utilization gives, because the pins must fit on its edge. The pin placer puts
-pins on two layers in each direction, M2 and M4 on the left and right edges
-and M3 and M5 on the top and bottom, on every other track of each, and keeps
-the corners free, which gives about 24 positions per um of die perimeter.
+A block with many ports for its logic gets a larger die than 40% utilization
+gives, because the pins must fit on its edge. The pin placer puts a pin on
+every other routing track of M4 on the left and right edges and of M5 on the
+top and bottom, 96 nm apart, and keeps the corners free, which gives about 10
+positions per um of die perimeter (1,192 on the 30 um die of ``kn_tp_errors``).
 ``make pnr`` counts the port bits of the synthesized netlist and allows
-0.0625 um of die perimeter per pin, about two thirds of those positions.
-Where the utilization die would be smaller, the block gets a square die of
-that perimeter with a 5 um core margin (syn/config.mk). With these figures
-only ``kn_tp_commit`` (1,632 pins and 162 um2 of cells) gets a pin-bound
-die, 26 um against 22 um, and ``kn_data_port`` (3,990 pins, 1,885 um2) and
-``kn_data_read`` (3,663 pins, 1,360 um2) keep their utilization dies of
-about 71 and 60 um (pin counts and areas from ``make synth UNIT=<block>
-SIZE=layout``). The pins used to go on M4 and M5 alone, with 0.125 um each,
-which gave those two blocks dies of 125 and 115 um, about three times the
-area. ``kn_data_bank`` keeps its own die for the macro array.
+0.125 um of die perimeter per pin, about 80% of those positions. Where the
+utilization die would be smaller, the block gets a square die of that perimeter
+with a 5 um core margin (syn/config.mk). For example, ``kn_tp_commit`` has
+1,632 pins and 162 um2 of cells, so it is laid out on a 51 x 51 um die instead
+of about 22 x 22 um, where its first run had found only 856 pin positions.
+``kn_data_read`` (3,663 pins, 1,360 um2 of cells) and ``kn_data_port`` (3,990
+pins, 1,885 um2) get dies of 115 and 125 um, where 40% utilization would give
+about 60 and 71 um (pin counts and areas from ``make synth UNIT=<block>
+SIZE=layout``). ``kn_data_bank`` keeps its own die for the macro array.
+
+Pins on two layers per edge (M2 and M4, M3 and M5) would give about 24
+positions per um, and with 0.0625 um per pin ``kn_data_port`` and
+``kn_data_read`` would keep their utilization dies. The second
+``kn_data_port`` layout ran that way (section "Run time of a layout"), and
+its router finished the first pass more than twice as fast, but two M2
+input pins next to ``clk_i`` at the left die edge kept a metal spacing
+violation from the fifth pass to the 58th, so the pins stay on M4 and M5
+until the clock pin is kept off M2 and a run shows the rule clean.
 
 Hierarchical layout
 -------------------
@@ -593,7 +601,8 @@ Two more runs show the other costs. The second ``kn_data_port`` run, on
 its 71 um utilization die and routed on M2 to M5 as a block of ``kn_data``,
 finished the first pass of detailed routing in 14 minutes 10 seconds with
 5.2 GB, where the first run had done 20% of it in 8 minutes 13 seconds with
-6.3 GB, and left 5,917 violations to the following passes. Its steps up to
+6.3 GB, and left 5,220 violations to the following passes (pins on M2 to M5,
+``IO_PLACER_H = M2 M4``, ``IO_PLACER_V = M3 M5``). Its steps up to
 global routing took 34 minutes this time against 7 minutes in the first run
 (Yosys alone 457 seconds against 45 for the same netlist), which is the load
 of the machine again. In a trial run of ``kn_mem_wr`` up to placement, the
@@ -601,12 +610,13 @@ macro placer took 24 minutes for the block's nine RAM macros, longer than
 all of its placement (17 minutes for 49,591 cells), where the two macros of
 ``kn_mem_stat`` took 20 seconds.
 
-The configuration now does three things against this. Each run takes three
-threads. Pins go on two layers per edge, which shrinks the dies that their
-pins set (``kn_data_port`` from 125 to 71 um, ``kn_data_read`` from 115 to
-60 um), and with them the area that the router works through and the memory
-it takes. And a block that a parent reads routes on M2 to M5 only, which
-leaves M6 and M7 to the parent. The earlier runs of ``kn_csr`` (2 hours 53
+The configuration now gives each run three threads, and a block that a
+parent reads routes on M2 to M5 only, which leaves M6 and M7 to the parent.
+The smaller dies of two-layer pins are not taken yet (section "Layout
+blocks"). The second ``kn_data_port`` run shows a further cost: its router
+was down to 2 violations after five passes and then kept them, at the same
+two M2 pins, up to its limit of 64 passes, so almost an hour of its
+routing went into two violations that it could not remove. The earlier runs of ``kn_csr`` (2 hours 53
 minutes), ``kn_dist_rsp`` (4 hours 18 minutes) and ``kn_ingress`` (2 hours
 51 minutes and 16 GB) left no step logs, so how their time and memory split
 over the steps is not known beyond their notes that most of it was detailed

@@ -98,23 +98,19 @@ export CORE_AREA = 5 5 305 428
 export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_data_bank_macros.tcl
 else
 # Every other block is sized for 40% utilization unless its pins need a larger
-# die. Pins go on two layers in each direction, M2 and M4 on the left and
-# right edges and M3 and M5 on the top and bottom, on every other track, and
-# the corners stay free, which gives about 24 positions per um of die
-# perimeter. We allow every pin 0.0625 um of perimeter, about two thirds of
-# those positions. Where the utilization die (with the flow's 1 um core
-# margin) is smaller than that, the block gets a square die of that perimeter
-# with a 5 um core margin. syn/flow.mk passes the port bits and cell area of
-# the synthesized netlist.
+# die. The pin placer puts a pin on every other track of M4 on the left and
+# right edges and of M5 on the top and bottom, 96 nm apart, and keeps the
+# corners free, which gives about 10 positions per um of die perimeter. We
+# allow every pin 0.125 um of perimeter, about 80% of those positions. Where
+# the utilization die (with the flow's 1 um core margin) is smaller than that,
+# the block gets a square die of that perimeter with a 5 um core margin.
+# syn/flow.mk passes the port bits and cell area of the synthesized netlist.
 #
-# Detailed routing works region by region over the whole die, so its time
-# grows with the die area as well as with the cells. With pins on M4 and M5
-# alone the pin-bound dies were about three times the area of their
-# utilization dies (kn_data_port 125 um against 71 um).
-export IO_PLACER_H = M2 M4
-export IO_PLACER_V = M3 M5
+# Pins on M2 and M4 and on M3 and M5 gave kn_data_port a die of a third of the
+# area, but two M2 pins beside clk_i at the die edge kept a spacing violation
+# through 60 passes of the router, so the pins stay on M4 and M5.
 KN_DIE_UTILIZATION = 40
-KN_PIN_PERIMETER = 0.0625
+KN_PIN_PERIMETER = 0.125
 KN_DIE_FLOOR := $(if $(KN_PINS),$(shell awk -v pins=$(KN_PINS) -v area=$(KN_CELL_AREA) \
   'BEGIN { floor = int(pins * $(KN_PIN_PERIMETER) / 4 + 0.999); \
     if (floor > sqrt(area * 100 / $(KN_DIE_UTILIZATION)) + 2) print floor }'))
