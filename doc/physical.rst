@@ -615,8 +615,9 @@ parent reads routes on M2 to M5 only, which leaves M6 and M7 to the parent.
 The smaller dies of two-layer pins are not taken yet (section "Layout
 blocks"). The second ``kn_data_port`` run shows a further cost: its router
 was down to 2 violations after five passes and then kept them, at the same
-two M2 pins, up to its limit of 64 passes, so almost an hour of its
-routing went into two violations that it could not remove. The earlier runs of ``kn_csr`` (2 hours 53
+two M2 pins, up to its limit of 64 passes. The first four passes took
+34 minutes and the next 54 passes another 21 minutes, all for two
+violations that the router could not remove. The earlier runs of ``kn_csr`` (2 hours 53
 minutes), ``kn_dist_rsp`` (4 hours 18 minutes) and ``kn_ingress`` (2 hours
 51 minutes and 16 GB) left no step logs, so how their time and memory split
 over the steps is not known beyond their notes that most of it was detailed
