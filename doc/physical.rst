@@ -513,9 +513,10 @@ multiple of the M2 to M5 pitches and of the row height), so that its pins
 stay on the parent's tracks. The ring of the parent grid did not fit the
 flow's 1 um core margin either, so a parent keeps 5 um. With both changes
 the floorplan of ``kn_mem`` placed the two blocks and the power grid added
-a grid over each of them, and the run went on into placement. It was still
-in global placement when these figures were taken, so clock tree, routing
-and the sign-off of a parent have not been run.
+a grid over each of them, and global and detailed placement placed the
+parent's own cells around them (16 minutes for the whole command with the
+blocks' checks, 0.9 GB). Clock tree, routing and the sign-off of a parent
+have not been run yet.
 
 Two cases are not handled yet. A block that is a module under other
 parameters than its defaults (``kn_dist_port_io``, ``kn_dist_rsp_ack``) has
