@@ -1,19 +1,26 @@
 # OpenROAD flow configuration of every Knighton-LLC build on ASAP7.
 #
 # syn/flow.mk passes the unit (KN_UNIT), its sources (KN_VERILOG_FILES), its
-# top-level parameters (KN_TOP_PARAMS), the size (KN_SIZE) and whether to keep
-# the hierarchy (KN_HIERARCHICAL).
+# top-level parameters (KN_TOP_PARAMS), the size (KN_SIZE), whether to keep
+# the hierarchy (KN_HIERARCHICAL), whether a parent reads the block as a macro
+# (KN_MACRO_BLOCK) and, for the layout of a parent, its blocks (KN_BLOCKS).
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(KN_UNIT)
 export DESIGN_NICKNAME = $(KN_UNIT)
-export FLOW_VARIANT = $(KN_SIZE)
+# A parent laid out with its blocks as macros has a netlist of its own, so it
+# gets a build folder apart from that of its flat synthesis
+export FLOW_VARIANT = $(KN_SIZE)$(if $(KN_BLOCKS),_blocks)
 
 export VERILOG_FILES = $(KN_VERILOG_FILES)
 # Taken unexpanded, because a parameter value may hold a $ (a $bits expression)
 export VERILOG_TOP_PARAMS = $(value KN_TOP_PARAMS)
 KN_SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export SDC_FILE = $(KN_SYN_DIR)constraint.sdc
+
+# Threads of every OpenROAD step. The flow's default is every core of the
+# machine, which a layout shares with other builds.
+export NUM_CORES ?= 3
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -30,16 +37,52 @@ export ADDER_MAP_FILE =
 # libraries have one corner, so both corners read the same one.
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(KN_MACRO_LIBS) $(BLOCK_SLOW_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(KN_MACRO_LIBS) $(BLOCK_FAST_LIBS)
 
 # Macros that the ASAP7 RAM wrappers can tile
 KN_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
   fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
   fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+KN_MACRO_LIBS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export ADDITIONAL_LEFS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(KN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS = $(KN_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
+
+# Parent and block layouts
+#
+# A parent names its blocks in the flow's BLOCKS, which adds each block's
+# abstract to the LEFs and libraries and its GDS to the final merge. The
+# abstracts are those of the blocks' own runs, which syn/flow.mk links into
+# the paths that BLOCKS reads (results/asap7/<parent>_<block>/). The typical
+# and slow views of a block are its WC model, as synthesis maps against the
+# slow corner, and the fast view is its BC model.
+#
+# A block that a parent reads routes on M2 to M5 under the platform's block
+# power grid, whose pins are on M5. The parent's grid then crosses the block
+# on M6 and connects to it there, and the parent's signals pass over it on M6
+# and M7 (the platform's grid for a parent with BLOCKS).
+#
+# The parent's Yosys step (KN_BLOCKS_SYNTH) reads the blocks as black boxes
+# without their libraries, because the slang front end puts the generate
+# loop variables of a black-box module on its instances as parameters, which
+# the cell of a library does not have.
+ifneq ($(KN_BLOCKS),)
+ifeq ($(KN_BLOCKS_SYNTH),1)
+export SYNTH_BLACKBOXES = $(KN_BLOCKS)
+else
+BLOCKS = $(KN_BLOCKS)
+endif
+# The macro placer may mirror a block, which takes its pins off the parent's
+# tracks (MPL-0005 on kn_mem_wr), so the blocks are placed by script. The
+# ring of the parent's grid needs about 1.7 um outside the core.
+export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_parent_macros.tcl
+export CORE_MARGIN = 5
+endif
+ifeq ($(KN_MACRO_BLOCK),1)
+export PDN_TCL = $(KN_SYN_DIR)kn_block_pdn.tcl
+export MAX_ROUTING_LAYER = M5
+endif
 
 # Floorplan and placement
 export PLACE_DENSITY = 0.60
@@ -62,6 +105,10 @@ else
 # the utilization die (with the flow's 1 um core margin) is smaller than that,
 # the block gets a square die of that perimeter with a 5 um core margin.
 # syn/flow.mk passes the port bits and cell area of the synthesized netlist.
+#
+# Pins on M2 and M4 and on M3 and M5 gave kn_data_port a die of a third of the
+# area, but two M2 pins beside clk_i at the die edge kept a spacing violation
+# through 60 passes of the router, so the pins stay on M4 and M5.
 KN_DIE_UTILIZATION = 40
 KN_PIN_PERIMETER = 0.125
 KN_DIE_FLOOR := $(if $(KN_PINS),$(shell awk -v pins=$(KN_PINS) -v area=$(KN_CELL_AREA) \
