@@ -85,6 +85,12 @@ export MAX_ROUTING_LAYER = M5
 endif
 
 # Floorplan and placement
+# Hold is repaired against the estimated wires of clock tree synthesis and
+# global routing, and the routed wires then took up to 4.3 ps of it at the fast
+# corner (kn_mshr_list and kn_mshr_issue). The repair therefore aims 20 ps
+# above zero. Sign-off still checks hold at zero.
+export HOLD_SLACK_MARGIN = 20
+
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 
