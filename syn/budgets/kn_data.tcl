@@ -4,21 +4,21 @@
 # the delay behind an output that feeds the parent's registers (the period
 # less the earliest required time), both at the slow corner without wires.
 set port_budget_kn_data {
-  kn_data_bank count_o output 700.9
-  kn_data_issue busy_next_i input 285.6
-  kn_data_issue issue_bank_o output 73.1
-  kn_data_issue issue_full_o output 63.1
-  kn_data_issue lock_set_i input 115.2
-  kn_data_issue lock_way_i input 114.0
-  kn_data_port full_i input 111.0
+  kn_data_bank count_o output 720.9
+  kn_data_issue busy_next_i input 282.4
+  kn_data_issue issue_bank_o output 82.2
+  kn_data_issue issue_full_o output 62.8
+  kn_data_issue lock_set_i input 116.8
+  kn_data_issue lock_way_i input 117.6
+  kn_data_port full_i input 112.9
   kn_data_port full_valid_i input 118.5
-  kn_data_port wr_i input 110.1
-  kn_data_read data_o output 79.8
-  kn_data_read double_o output 85.8
-  kn_data_read rd_i input 115.2
-  kn_data_read rd_valid_i input 233.3
-  kn_data_read wdata_i input 104.7
-  kn_fill_merge ack_take_o output 469.7
-  kn_fill_merge rsp_take_o output 460.5
-  kn_fill_merge starve_o output 126.5
+  kn_data_port wr_i input 109.9
+  kn_data_read data_o output 79.7
+  kn_data_read double_o output 98.7
+  kn_data_read rd_i input 117.6
+  kn_data_read rd_valid_i input 235.7
+  kn_data_read wdata_i input 104.8
+  kn_fill_merge ack_take_o output 428.1
+  kn_fill_merge rsp_take_o output 399.7
+  kn_fill_merge starve_o output 187.9
 }
