@@ -797,7 +797,12 @@ not have, so a port can end up with more or with less than the common
 the table and take precedence.
 
 For ``kn_data``, 17 of the 146 block ports qualify (``make port-budgets
-UNIT=kn_data`` on the netlist of ``make synth UNIT=kn_data SIZE=layout``).
+UNIT=kn_data`` on the netlist of ``make synth UNIT=kn_data SIZE=layout``, on
+the RTL with the bank row register). The hand-written budgets of
+``kn_data_read`` and of the row locks of ``kn_data_issue`` above come after
+the table in the SDC, so for ``rd_i``, ``rd_valid_i``, ``wdata_i``,
+``lock_set_i`` and ``lock_way_i`` they take precedence, and they carry no
+allowance for the wires between the blocks.
 
 .. list-table:: Port budgets of the kn_data blocks from the kn_data synthesis
    :header-rows: 1
@@ -810,52 +815,43 @@ UNIT=kn_data`` on the netlist of ``make synth UNIT=kn_data SIZE=layout``).
    * - ``kn_data_bank``
      - ``count_o``
      - output
-     - 700.9
-     - 935.9
+     - 720.9
+     - 955.9
    * - ``kn_data_issue``
-     - ``busy_next_i``
+     - ``busy_next_i``, ``lock_set_i``, ``lock_way_i``
      - input
-     - 285.6
-     - 520.6
+     - 282.4, 116.8, 117.6
+     - 517.4, 351.8, 352.6
    * - ``kn_data_issue``
-     - ``issue_bank_o``
+     - ``issue_bank_o``, ``issue_full_o``
      - output
-     - 73.1
-     - 308.1
-   * - ``kn_data_issue``
-     - ``issue_full_o``
-     - output
-     - 63.1
-     - 298.1
-   * - ``kn_data_issue``
-     - ``lock_set_i``, ``lock_way_i``
-     - input
-     - 115.2, 114.0
-     - 350.2, 349.0
+     - 82.2, 62.8
+     - 317.2, 297.8
    * - ``kn_data_port``
      - ``full_i``, ``full_valid_i``, ``wr_i``
      - input
-     - 111.0, 118.5, 110.1
-     - 346.0, 353.5, 345.1
-   * - ``kn_data_read``
-     - ``data_o``, ``double_o``
-     - output
-     - 79.8, 85.8
-     - 314.8, 320.8
+     - 112.9, 118.5, 109.9
+     - 347.9, 353.5, 344.9
    * - ``kn_data_read``
      - ``rd_i``, ``rd_valid_i``, ``wdata_i``
      - input
-     - 115.2, 233.3, 104.7
-     - 350.2, 468.3, 339.7
+     - 117.6, 235.7, 104.8
+     - 352.6, 470.7, 339.8
+   * - ``kn_data_read``
+     - ``data_o``, ``double_o``
+     - output
+     - 79.7, 98.7
+     - 314.7, 333.7
    * - ``kn_fill_merge``
      - ``ack_take_o``, ``rsp_take_o``, ``starve_o``
      - output
-     - 469.7, 460.5, 126.5
-     - 704.7, 695.5, 361.5
+     - 428.1, 399.7, 187.9
+     - 663.1, 634.7, 422.9
 
 The row lock inputs of ``kn_data_issue`` that kept its second layout from
-sign-off by 1.3 ps now get 350 ps instead of 705 ps, and the third layout
-(``make pnr UNIT=kn_data_issue`` with the table) is signed off. Its worst
+sign-off by 1.3 ps got 350 ps instead of 705 ps from the first table, and the third layout
+(``make pnr UNIT=kn_data_issue`` with that table, on the RTL before the row
+stage and before the hand-written budget above) was signed off. Its worst
 setup path at WC is now the feedthrough from ``slot_way_i`` to
 ``bank_read_o``, which keeps the common budget at both ends and meets the
 clock by 1.0 ps. ``count_o`` of

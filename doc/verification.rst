@@ -216,7 +216,7 @@ Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to th
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 404 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 419 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -253,7 +253,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 393 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran the 390 tests of its time, with 389 passes and the same expected failure. ``test_dirty_evictions_in_flight``, ``test_misses_in_flight`` and ``test_replay_backstop_slow_memory`` came after both runs and have run on their own (see Performance).
+``make test`` runs ``pytest -m "not full" dv``, which is 408 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran the 390 tests of its time, with 389 passes and the same expected failure. ``test_dirty_evictions_in_flight``, ``test_misses_in_flight`` and ``test_replay_backstop_slow_memory`` came after both runs and have run on their own (see Performance).
 
 Sizes
 -----
@@ -1639,11 +1639,11 @@ The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation`
    * - ``test_miss_stream_dirty``
      - read misses to one slice, every victim dirty, memory 80 cycles
      - at least 0.50
-     - 0.703 lines per cycle (``make test``)
+     - 0.695 lines per cycle (``make test``)
    * - ``test_hit_latency``
      - unloaded read hit, AR handshake to first R beat, worst port and slice
      - at most 14 cycles
-     - 13 cycles (``make test``)
+     - 14 cycles (``make test``), one more than before the bank read row was registered
    * - ``test_partition_isolation``
      - hit-rate drop of an 8-way partition at 75% of its ways while another partition streams misses
      - at most 2 points
@@ -1665,6 +1665,8 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 
 Status
 ======
+
+The current RTL, with the kn_mshr split and its repair hold tied to the allocation, the kn_mem write side split, the registered bank read row, the reorder buffer start from registered candidates, the registered way-off vector and the stash charge rule, was checked by one run of ``.ci/run`` with an empty HOME on a clean clone of main (commit 57b35af), on all eight cores of a machine that also carried layouts and a synthesis. It passed in about 37 minutes: its test step ran 408 tests in 1,605 s with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers, and ``make coverage`` reported 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) and a hit in all 318 bins of the 41 cover points, merged from 87 top-level databases. The runs below are of the RTL before those changes.
 
 The current RTL was checked by two runs of ``.ci/run``, each with an empty HOME on a clean clone of main. The first ran on the current RTL before the last three top-level tests and the move of the remaining test inputs into ``dv/tests/cases`` (commit 923dca8), on two cores (``taskset -c 0,1``) while the other six cores carried a full-size synthesis, the full-size tests and layouts. It passed in 3,774 s: its test step ran 390 tests in 2,550 s (42 min 30 s) with 389 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers (603 s with two jobs), and ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in all 318 bins of the 41 cover points. The second ran on the last commit of the code and tests with all eight cores of the same loaded machine and passed in 2,148 s: 393 tests with 392 passes and the same expected failure in 1,272 s, all nine proof tasks, the same mutant result in 407 s, and 96.3% of the lines (3,752 of 3,895), 96.9% of the branches (1,542 of 1,591) and all 318 bins, merged from 86 top-level databases. No idle two-core machine was available, so the two-core figure is an upper bound for such a machine.
 

@@ -18,10 +18,10 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests pass on the current RTL (`make test-full`) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests passed on the RTL before the changes listed under "Known issues" and have not all run again since (`make test-full`) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
-| four data banks with a registered bank command stage, read-modify-write row locks, 8-entry response FIFOs | built and tested |
+| four data banks with a registered bank command stage and a bank row register, read-modify-write row locks, 8-entry response FIFOs | built and tested |
 | 64 partitions with way masks, capacity and stash quotas, occupancy and hit/miss counters, token-bucket regulators | built and tested |
 | I/O stashing, far atomics (10 operations on 32 and 64 bits), 64 exclusive monitors per slice, set and cleared at the fill for misses | built and tested |
 | SECDED on tags and data granules, error injection, error log, scrubber | built and tested |
@@ -31,7 +31,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the last `.ci/run` on eight cores, and the full-size figures (10 request ports, 16 slices of 2,048 sets) from `make test-full` on the current RTL (*Knighton-LLC verification plan*, sections "Status" and "Sizes"). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
+The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the last `.ci/run` on eight cores, on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full`, on the current RTL where the row says so and otherwise on the RTL before the changes listed under "Known issues" (*Knighton-LLC verification plan*, sections "Status" and "Sizes"). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -40,8 +40,8 @@ The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make 
 | one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test` (test_full_line_write_stream) |
 | streaming misses, clean victims | >= 0.70 lines/cycle | 0.718 | `make test` (test_miss_stream_clean) |
 | streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.708 | `make test` (test_miss_stream_clean_with_hits) |
-| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.703 | `make test` (test_miss_stream_dirty) |
-| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 13 | `make test` (test_hit_latency) |
+| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.695 | `make test` (test_miss_stream_dirty) |
+| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 14 | `make test` (test_hit_latency) |
 | dirty evictions in flight, one slice, memory holding W and then B for 500 cycles | >= 32 | 32 with W held, 64 with B held | `make test` (test_dirty_evictions_in_flight) |
 | misses in flight, one slice, memory reads at 400 cycles | 64 | 64 | `make test` (test_misses_in_flight) |
 | read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-full` (test_read_hits_full) |
@@ -54,32 +54,46 @@ The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make 
 
 ## Layout blocks
 
-The layout build (2 request ports, 2 slices of 256 sets) is laid out as 22 blocks, each a module of the design under the 40,000-cell limit of one run (*Synthesis and layout*, "Layout blocks"). Cells include macros; synthesis slack is the worst at the slow corner from `make synth UNIT=<block> SIZE=layout` on the current RTL; the layout columns come from `make pnr UNIT=<block>`, and `make gls` passes on every block.
+The layout build (2 request ports, 2 slices of 256 sets) is laid out as 26 blocks, each a module of the design under the 40,000-cell limit of one run (*Synthesis and layout*, "Layout blocks"). Cells include macros; synthesis slack is the worst at the slow corner from `make synth UNIT=<block> SIZE=layout` on the current RTL; the layout columns come from `make pnr UNIT=<block>`. Blocks now route on M2 to M5 under a power grid of their own, so that a parent can read them as macros (*Synthesis and layout*, "Hierarchical layout"); a row marked "M2-M7" was signed off before that rule and must be laid out again before its parent can use it.
 
 | block | holds | cells (macros) | synthesis slack (ps) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted, DRC | layout time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 8,034 (2) | 692.4 | 435.8 / 780.6 | 13.0 / 8.7 | 0, 0 | 2 h 53 min, 4.8 GB |
-| `kn_maint` | the whole unit | 4,219 (0) | 836.9 | 622 / 894 | 19.3 / 24.3 | 0, 0 | 31 min, 5.4 GB |
-| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 31,243 (10) | 389.3 | 12.9 / 479 | 26.1 / 16.3 | 0, 0 (netlist before the ingress pick change) | 2 h 51 min, 16 GB |
-| `kn_mshr` | the whole unit | 40,129 (14) | -34.4 | refused, over the cell limit | | | |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2 | 22,595 (34) | 341.4 | not run | | | |
-| `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 904.0 | 841.6 / 893.4 | 0.0 / 0.0 | 0, 0 | 21 min, 3.3 GB |
-| `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 642.2 | 547.8 / 764.6 | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
-| `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 488.2 | 313.9 / 649.6 | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
-| `kn_atomic` | part of `kn_tagpipe`: exclusive monitors | 29,973 (0) | -246.1 | not run | | | |
-| `kn_repl` | part of `kn_tagpipe`: partition table, counters and victim choice | 25,109 (5) | 54.1 | not run | | | |
-| `kn_mem_wr` | part of `kn_mem`: write-back buffer and write tracking | 49,591 (9) | 247.6 | refused, over the cell limit | | | |
-| `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 | 1,020.1 / 1,439.5 | 21.5 / 22.2 | 0, 0 | 25 min, 3.1 GB |
-| `kn_data_bank` | part of `kn_data`: one bank with its queue and command register | 26,526 (48) | 604.1 | not signed off: `rdata_o` at -170.6 ps (WC) in the setup repair after clock tree synthesis | not reached | not reached | stopped after 43 min, 1.5 GB |
-| `kn_data_issue` | part of `kn_data`: bank issue | 2,231 (0) | 22.3 | -1.3 / 502.6, not signed off (second run, 3 `bank_read_o` outputs) | 33.0 / 29.5 | 0, 0 | 23 min, 3.4 GB |
-| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 471.8 | not run | | | |
-| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 10,797 (0) | 22.5 | not signed off: -135.2 ps at WC on 68 `ack_o` outputs after clock tree synthesis | not reached | not reached | stopped in detailed routing after 43 min, 8.1 GB |
+| `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 8,034 (2) | 692.4 | 435.8 / 780.6 (M2-M7) | 13.0 / 8.7 | 0, 0 | 2 h 53 min, 4.8 GB |
+| `kn_maint` | the whole unit | 4,219 (0) | 836.9 | 622 / 894 (M2-M7) | 19.3 / 24.3 | 0, 0 | 31 min, 5.4 GB |
+| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 31,243 (10) | 389.3 | 12.9 / 479 (M2-M7, netlist before the ingress pick change) | 26.1 / 16.3 | 0, 0 | 2 h 51 min, 16 GB |
+| `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 | @kn_mshr_cam@ | | | |
+| `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 | @kn_mshr_issue@ | | | |
+| `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 | @kn_mshr_list@ | | | |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 392.7 | @kn_tp_array@ | | | |
+| `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 904.0 | 841.6 / 893.4 (M2-M7) | 0.0 / 0.0 | 0, 0 | 21 min, 3.3 GB |
+| `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 642.2 | 547.8 / 764.6 (M2-M7) | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
+| `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 488.2 | 313.9 / 649.6 (M2-M7) | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
+| `kn_atomic` | part of `kn_tagpipe`: exclusive monitors and their T3 match register | 29,775 (0) | 471.0 | @kn_atomic@ | | | |
+| `kn_repl` | part of `kn_tagpipe`: partition table, counters, stash quotas and victim choice | 36,853 (5) | 115.7 | @kn_repl@ | | | |
+| `kn_mem_wb` | part of `kn_mem`: write-back data entries, data RAM, W beat, forward copies | 5,997 (9) | 786.0 | @kn_mem_wb@ | | | |
+| `kn_mem_trk` | part of `kn_mem`: write tracking, issue and read-port pick, AW queue with RAM copies, B | 29,863 (2) | 204.2 | @kn_mem_trk@ | | | |
+| `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 | 1,006.5 / 1,453.4 | 3.3 / 14.8 | 0, 0 | 56 min, 3.6 GB |
+| `kn_data_bank` | part of `kn_data`: one bank with its queue, command register and row register | 27,128 (48) | 609.1 | @kn_data_bank@ | | | |
+| `kn_data_issue` | part of `kn_data`: bank issue | 2,535 (0) | 34.4 | @kn_data_issue@ | | | |
+| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 471.8 | @kn_data_port@ | | | |
+| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 285.9 | @kn_data_read@ | | | |
 | `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 | not run | | | |
 | `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 | not run | | | |
-| `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,126 (11) | 336.7 | not run | | | |
-| `kn_dist_port_io` | part of `kn_dist`: I/O port, the same modules | 35,966 (11) | 366.6 | not run | | | |
-| `kn_dist_rsp` | part of `kn_dist`: read-line lane | 13,977 (18) | 827.7 | 585.7 / 1,121.2 | 6.1 / 1.4 | 0, 0 | 4 h 18 min, 10.3 GB |
-| `kn_dist_rsp_ack` | part of `kn_dist`: acknowledgement lane | 8,051 (0) | 1,023.3 | 647.2 / 1,176.3 | 3.1 / 8.8 | 0, 0 | 1 h 48 min, 4.5 GB |
+| `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,358 (11) | 499.7 | @kn_dist_port@ | | | |
+| `kn_dist_port_io` | part of `kn_dist`: I/O port, the same modules | 37,051 (11) | 480.6 | @kn_dist_port_io@ | | | |
+| `kn_dist_rsp` | part of `kn_dist`: read-line lane | 13,977 (18) | 827.7 | 585.7 / 1,121.2 (M2-M7) | 6.1 / 1.4 | 0, 0 | 4 h 18 min, 10.3 GB |
+| `kn_dist_rsp_ack` | part of `kn_dist`: acknowledgement lane | 8,051 (0) | 1,023.3 | 647.2 / 1,176.3 (M2-M7) | 3.1 / 8.8 | 0, 0 | 1 h 48 min, 4.5 GB |
+
+The parents hold logic of their own around their blocks. Their cells come from Yosys with the blocks as black boxes at the layout size. `make pnr UNIT=<parent>` lays a parent out with its signed-off blocks as macros (the flow's `BLOCKS`), and so far only `kn_mem` has been taken through placement, with `kn_mem_stat` signed off and the write side placed only.
+
+| parent | own logic | own cells | layout |
+| --- | --- | --- | --- |
+| `kn_tagpipe` | pipe registers T2 to T6, lookup corrections, admission count, replay reservations, `kn_tp_prep`, `kn_tp_correct`, `kn_tp_decide`, `kn_stash` | 24,249 | not run |
+| `kn_data` | access, row, read, modify and write stage registers, row locks, WDB port, `kn_amo_alu` of the modify stage | 19,815 (before the row stage) | not run |
+| `kn_mem` | AR queue, fill port, error queues | 2,891 | through placement only (16 min, 0.9 GB), with -52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the write side's model |
+| `kn_dist` | none (one tie cell) | 1 | not needed |
+| `kn_slice` | the error arbiter toward the register block | 336 | not run; the platform's power grids leave no layer for a third level |
+| `kn_top` | the reset synchronizer and the initialization AND | 7 | not run, as for `kn_slice` |
 
 ## Known issues
 
@@ -94,24 +108,27 @@ Timing and synthesis
 - Laid out alone with the 30% port budgets, kn_atomic misses by 246.1 ps on a path that crosses the block from `retire_idx_i` to `match_t2_o` (`make synth UNIT=kn_atomic SIZE=layout`). Inside kn_tagpipe the same logic meets the clock.
 
 Layout
-- Of the 22 layout blocks (table above), kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_mem_stat and both lanes of kn_dist_rsp (kn_dist_rsp and kn_dist_rsp_ack) are signed off on the current RTL (kn_tp_commit with hold met at exactly 0.0 ps), and kn_ingress on an older netlist (its last run needed 16 GB, which the shared machine could not give it again). The kn_data_bank layout failed twice: the first run at clock tree synthesis on hold at the macros' write data pins (the macro placer spread the 48 macros, so their clock latencies spanned about 600 ps), and the second, with the macros placed by syn/kn_data_bank_macros.tcl as one compact array around three channels, reached the setup repair after clock tree synthesis with all 576 `rdata_o` outputs failing (-330 ps before repair, -170.6 ps when it was stopped after 43 minutes to free the machine); whether the macro clock latency or the read path causes it is not measured yet (`make pnr UNIT=kn_data_bank` now writes kn_clock.rpt for that). The first kn_data_issue layout missed setup by 57.2 ps at WC on its `issue_rec_o` outputs under the 30% port budget. The logic behind that port in kn_data takes at most 334 ps with setup (`make synth UNIT=kn_data SIZE=layout`), so the SDC now gives `issue_rec_o` that budget, and the second run meets it by 103.9 ps but misses by 1.3 ps at WC on three `bank_read_o` outputs (`make pnr UNIT=kn_data_issue`). Its worst paths start at the row lock inputs (`lock_set_i`, `lock_way_i`), which the block build times with the 705 ps input budget while kn_data drives them from its stage registers (115 ps in the same synthesis), so after two runs the block is not signed off, with -1.3 ps as its best figure. The first kn_data_read layout left 68 `ack_o` outputs at -135.2 ps after clock tree synthesis, on the feedthrough from its row inputs through the granule decode, which the common port budgets leave 940 ps and synthesis met by 22.5 ps; it was stopped in detailed routing (`make pnr UNIT=kn_data_read`). The other 10 blocks have not been laid out: eight have not been run (kn_data_port, kn_tp_array, kn_repl, kn_fill_merge, kn_data_rsp, kn_dist_port, kn_dist_port_io and kn_atomic), because a layout takes 20 minutes to over 4 hours here and only one runs at a time, and kn_mem_wr (49,591 cells) and kn_mshr (40,129) are over the 40,000-cell limit and refused. The own logic of kn_tagpipe (kn_tp_correct, kn_tp_decide, kn_tp_prep, kn_stash), kn_data, kn_mem, kn_slice and kn_top lies in no block, because `make pnr` cannot lay a parent out with its blocks as hard macros.
-- `make gls` passes on all 22 blocks on the current RTL (53 min on two cores of the loaded machine, 0.6 GB). `make gls-top` passes the top-level smoke test on the layout-size kn_top netlist of the current RTL, run as one command from a clean clone in 3 h 52 min (synthesis and its timing steps included; Verilator and C++ of the netlist model 48 min, simulation 191 s) with at most 5.1 GB in one process.
+- @LAYOUT_STATE@
+- Layout run time here is set mostly by the load of the shared machine: in the logs of `make pnr UNIT=kn_mem_stat` and `UNIT=kn_data_port` detailed routing took most of the time (kn_mem_stat 38 of 56 minutes), and the router got 0.36 to 0.52 of one core with three threads at a load of 22 to 65 on eight cores. Every OpenROAD step now runs with three threads (`NUM_CORES`), where the flow took every core before. Router memory grows with the routed die area (kn_data_port on its 125 um pin-bound die reached 6.3 GB at 20% of the first pass). Pins on two layers per edge would shrink the pin-bound dies about threefold, but in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so pins stay on M4 and M5 (*Synthesis and layout*, "Run time of a layout").
+- Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
+- Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/) exist for kn_data only; kn_tagpipe's have not been measured. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
+- `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each new or changed block passes alone (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl and kn_atomic), and `make gls` over all 26 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL before this week's changes (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
 
 Verification
 - The full-size tests (`make test-full`) take hours and stay out of CI. On the current RTL all 11 passed with `FULL_JOBS=4` in 2 h 48 min on the shared machine after a model build of 35 min (16,574 CPU seconds of simulation, the all-feature test 2,376 of them; *Knighton-LLC verification plan*, "Sizes").
 - Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 35,000 cycles.
 - `make model` passes on the current models in 213 s on two cores (kn_line_msgs 64 s, kn_tagpipe 118 s, against the 300 s limit of each model), but on this machine under a heavier load the kn_tagpipe model once took 508 s and failed that limit, so it needs a core of its own.
 - The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
-- The repair hold of kn_mshr is reasoned, not proved: the MSHR proof never names a way, and a hold left for a later repair pass is released only by that pass, which goes through the replay queue. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. A repair write could in a very rare case release an entry that was reallocated after its record was returned.
+- The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`); `test_mshr_mem[test_repair_hold_reallocated]` places the reallocation inside the window and fails on the RTL before the fix through that assertion. By reading, the old RTL could not show the fault at a port, because the stale write lands only in the T4 cycle in which the record's own operation reallocates the entry, and that allocation already cleared the hold. `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
 - The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
-- A stash hit checks the stash quota of the stash's own partition but raises the stash occupancy of the line's partition, so a partition can go over its stash quota through stash hits of other partitions on its lines. `a_stash_within_quota` covers only the stash's own partition. Found by reading the design against *Knighton-LLC interface*; no test.
 - Twelve findings of *Design review* have no test of their own (state "no test" there). Eleven were found by reading and judged not to be faults; the twelfth is a fix, the round-robin pick of fill-error invalidations, which no test runs against a slow ingress.
 - `test_partition_isolation` measures a hit rate of 1.000 both alone and beside the stream, so its 2-point limit is never approached.
 - No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
-- Mutant row 23 (kn_mem_wr `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries; at the slice's own size the miter passed once, in 26 minutes, too long for CI, on kn_mem_wr before its W FIFO was removed. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
-- The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs.
+- Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed once on the current RTL, in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv. Row 19 (kn_tp_array) survived its old test once the T2 error flags were settled in T1, because its line is now reached only by a tag error on a way being rewritten; it names the new test `test_tagpipe[tag_error_corrected_ahead_of_lookup]`, which kills it.
+- The partition ledger of the reference model, which checks stash occupancy against the stash quota of the line's partition, is used by the directed `test_stash_hit_quota_of_line_partition` only. The all-feature and random tests keep every line in one home partition and the stash quotas at their reset values, so they never exercise that rule.
+- The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs. It checks order only: a burst that is never passed the head is caught by the invariants of the 4-slot task, not by the 2-slot task.
 - `.ci/run` has not been timed on an idle two-core machine. Under `taskset -c 0,1`, with an empty HOME, on a clean clone of the current RTL before the last three top-level tests and the move of the remaining test inputs (923dca8), and while the other six cores carried the full-size synthesis, the full-size tests and layouts, it passed in 3,774 s (63 min; test step 42 min 30 s for 390 tests), inside the 100-minute limit but not the half hour that CI aims at. On the last commit of the code and tests it passed in 2,148 s (36 min; 393 tests in 21 min 12 s) on all eight cores of the same loaded machine, with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.3% of lines and 96.9% of branches covered and every cover bin hit.
 
 Behaviour that *Knighton-LLC interface* allows, and costs
@@ -121,6 +138,11 @@ Behaviour that *Knighton-LLC interface* allows, and costs
 - A pending way repaired from its MSHR after an uncorrectable tag error is always written back dirty, so a read miss with no merged write costs one unneeded write-back.
 - The line address of data error records rides with every data operation through the bank queues and stages; its tag bits alone take 1,156 flops at the layout size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops, because one commit can change three partitions and a RAM version needs three single-writer parts per counter.
+- A stash hit is charged to the stash quota of the line's partition, so kn_repl keeps the 64 stash quotas of a slice in flops and compares every partition's stash occupancy with its quota in T3. That costs kn_repl 11,744 cells at the layout size (36,853 against 25,109, `make synth UNIT=kn_repl SIZE=layout`). A stash in flight during a partition table write may be decided with either stash quota.
+- The bank read row is registered in kn_data_bank and checked a cycle later, so the unloaded read hit takes 14 cycles, the limit, with no cycle to spare (`test_hit_latency`).
+- A memory write error is queued one cycle after its B, because kn_mem_trk reads the line from a RAM copy, so while the write-error queue is full BREADY returns one cycle later than it would with the line in flops.
+- A read burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the reorder buffer's arbiter when no other burst is waiting, because the reorder buffer starts bursts from registered candidates.
+- A way stays visible to tag lookups for one cycle after its data RAMs are deselected, because the tag RAMs are gated one cycle after kn_maint. The flush has left no valid tag in the way by then (*Knighton-LLC microarchitecture*, way power-down).
 
 ## Repository layout
 
