@@ -111,7 +111,7 @@ HIER_UNITS = kn_slice $(HIER_SLICE) \
 # MSHR free count that T3 reads
 HIER_PATHS := t5_issue u_data/tagpipe_data_*_t5_i*,u_data/g_bank*/* \
   t4_wdb_read u_data/tagpipe_data_*_reserve_t4_i,u_data/data_ingress_wdb_rd*_o* \
-  retire_free_count u_mshr/data_mshr_merge_done_i,u_mshr/mshr_tagpipe_free_count_t3_o*
+  retire_free_count u_mshr.u_cam/data_mshr_merge_done_i,u_mshr.u_cam/mshr_tagpipe_free_count_t3_o*
 HIER_STA_THREADS ?= 2
 
 # Clock arrival at the way RAM macros of a laid-out data bank, reported
