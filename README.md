@@ -100,12 +100,9 @@ The parents hold logic of their own around their blocks. Their cells come from Y
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
 
 Timing and synthesis
-- At the full size on the current RTL (`make synth`: Yosys 70 min, timing 1 h 49 min, at most 5.4 GB) the design is 10,941,131 cells with 11,424 macros and 19.67 mm2, and every path within the slew limit meets 2.35 ns, the worst by 38.6 ps (the way power-down path below, depth 51; *Synthesis and layout*, "Timing of kn_top"). Over all paths the worst is -10,469.7 ps, from `share_slots_q` of kn_csr, whose net reaches all sixteen slices unbuffered. Each unit alone meets the clock, kn_mshr by the least (40.0 ps). With the nets between units buffered (`make synth-buffered`, run by `make synth`; 26 min, 7.8 GB) the worst path of the design is -83.0 ps inside the reorder buffer of a kn_dist port (`burst_q` to `head_q`, depth 63), the way power-down path between kn_maint and kn_tagpipe misses by 80.7 ps (depth 66), every other path between slice-0 units has 297.7 ps or more and every path between kn_dist parts 339.6 ps or more.
-- At the layout size on the current RTL (`make gls-top`, whose synthesis step is `make synth UNIT=kn_top SIZE=layout`) every path within the slew limit meets 2.35 ns, the worst by 106.0 ps (the reorder buffer of a kn_dist port; 107.4 ps in slice 0 on the way power-down path). Over all paths the worst is -448.3 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered. With those nets buffered (`make synth-buffered SIZE=layout`, `repair_design` before placement, no wire RC and no timing repair; 10 min, 3.5 GB) every other path between slice-0 units has 270.9 ps or more and between kn_dist parts 399.1 ps, but one path misses by 143.0 ps: `maint_data_pwr_down_o[2]` of kn_maint to `prep_t3_q[0]` of kn_tagpipe, depth 67 after buffering against 46 before. Whether placement and timing repair close it is not known.
-- The power-down path above makes one round trip between units in T2. The uncorrectable flags of kn_tp_array go to the repair lookup of kn_mshr, and the repair record comes back through the T2 rebuild into the walk-scope compare of kn_tp_prep (`prep_t3_q[0]`). It starts late, because the way-off vector is formed in the cycle from the power-down register of kn_maint and reaches 138 inputs, so the flag of a way settles 513 ps into the cycle, and buffering then adds 288.6 ps to the path, 162.5 ps of them inside kn_mshr (*Knighton-LLC design review*, section "Timing of the way power-down path"). The T5 forward flag of kn_tp_array reaches the same endpoint with -76.1 ps after buffering, so a fix of the power-down register alone would not close it. For a later version we propose a registered way-off vector in kn_tp_array, with the tag RAMs deselected one cycle after kn_maint so that RAM gating and way-off agree in every cycle, and T2 error flags settled in T1 except for the T4 forward. With that change the worst path into the endpoint has 233.7 ps after buffering, against -91.5 ps for the current RTL timed the same way (the kn_top layout netlist with the kn_tagpipe modules of `make synth UNIT=kn_tagpipe SIZE=layout`, buffered as by `make synth-buffered SIZE=layout`), and the tag-pipeline, maintenance and top-level power-down tests pass, but the current RTL is unchanged.
-- The same buffering of the layout-size kn_top leaves 256 more endpoints failing, all inside kn_rob of the two kn_dist ports, from `burst_q` to `head_q` at -101.3 ps with depth 60 (`report_checks` after the buffering of `make synth-buffered SIZE=layout`). The inter-unit lines of that report do not show them, because they stay within one part, and its summary line shows only the power-down path, which is worse. They have not been analysed.
-- kn_mshr misses 2.35 ns by 34.4 ps and is 40,129 cells, 129 over the 40,000-cell layout limit (`make synth UNIT=kn_mshr SIZE=layout`), since it holds an MSHR from retiring while a tag repair pass has left its pending way for later. The worst path runs from `tagpipe_mshr_repair_ways_t2_i` through the per-entry way match to the repair record. Two attempts were made (the one-record repair lookup, then the hold); a version that registers the named ways met the clock with 146.6 ps at 41,794 cells but hung three tag-error tests, because a second lookup could set the hold in the cycle of its release. Mapped inside kn_top, the same module meets the clock alone with 35.9 ps at the layout size and 40.0 ps at the full size (`make gls-top`, `make synth`).
-- Laid out alone with the 30% port budgets, kn_atomic misses by 246.1 ps on a path that crosses the block from `retire_idx_i` to `match_t2_o` (`make synth UNIT=kn_atomic SIZE=layout`). Inside kn_tagpipe the same logic meets the clock.
+- At the layout size on the current RTL (`make synth UNIT=kn_top SIZE=layout`, which runs `make synth-buffered SIZE=layout` after it; Yosys and the per-unit timing about an hour, buffering 10 min at 3.6 GB) kn_top is 1,063,655 cells with 576 macros. Every path within the slew limit meets 2.35 ns, the worst by 302.4 ps. Over all paths the worst is -409.4 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered. With those nets buffered (`repair_design` before placement, no wire RC and no timing repair) every path of the design meets: the worst has 247.7 ps, inside kn_rob of a kn_dist port (`chain_slot_q` to `pick_slot_q`, depth 53), every path between slice-0 units has 335.5 ps or more (from kn_maint 1,321.7 ps, from kn_tagpipe 679.8 ps) and every path between kn_dist parts 700.8 ps or more. Before this week's changes the same run had -143.0 ps on the way power-down path and -101.3 ps on 256 endpoints inside kn_rob (*Knighton-LLC design review*, sections "Timing of the way power-down path" and "Timing of the reorder buffer start path").
+- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On the RTL before this week's changes the design was 10,941,131 cells with 11,424 macros and 19.67 mm2, every path within the slew limit met by 38.6 ps, and after buffering the power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Both paths are removed in the current RTL and meet at the layout size as above, but the full-size figures are not measured.
+- Each unit and block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<unit> SIZE=layout`). As mapped inside the layout-size kn_top, kn_mshr_cam has the least (119.9 ps). The unit slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit (kn_repl's unchanged victim path measured between -90.6 and +115.7 ps across RTL variants while the stash compare was built).
 
 Layout
 - @LAYOUT_STATE@
