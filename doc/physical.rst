@@ -1502,21 +1502,21 @@ macros, so both are flops, twice the bits of the old table.
      - entry states, memory request and fill-error invalidation
      - 6,056 (6)
      - 1,138.2
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_mshr_issue SIZE=layout``
+     - 808.9 / 1,241.8 (second run; the first missed hold by 0.3 ps at WC and 4.3 ps at BC)
+     - 26.0 / 17.8
+     - 0, 0
+     - 27 min, 3.8 GB
+     - ``make pnr UNIT=kn_mshr_issue``
    * - ``kn_mshr_list``
      - ``kn_mshr``
      - secondary lists with their walk and the closed-list FIFO
      - 3,213 (6)
      - 1,077.2
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_mshr_list SIZE=layout``
+     - 782.5 / 1,242.6 (second run; the first missed hold by 0.2 ps at BC)
+     - 30.8 / 20.9
+     - 0, 0
+     - 15 min, 3.1 GB
+     - ``make pnr UNIT=kn_mshr_list``
    * - ``kn_tp_array``
      - ``kn_tagpipe``
      - ``kn_tag_ram``, T1 and T2
@@ -1582,11 +1582,11 @@ macros, so both are flops, twice the bits of the old table.
      - write-back data buffer: entries and pins, data RAM, W beat, forward copies
      - 5,997 (9)
      - 786.0
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_mem_wb SIZE=layout``
+     - 670.1 / 1,200.5 (pins on two layers per edge)
+     - 26.0 / 3.3
+     - 0, 0
+     - 23 min, 4.6 GB
+     - ``make pnr UNIT=kn_mem_wb``
    * - ``kn_mem_trk``
      - ``kn_mem``
      - write tracking: table, T2 lookup, read check, chains, issue and read-port pick, AW queue with the RAM copies, B
@@ -1620,13 +1620,13 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_data_issue``
      - ``kn_data``
      - bank issue
-     - 2,231 (0)
-     - 34.3, with the budgets measured in ``kn_data``
-     - 1.0 / 505.6 (third run, with the budgets measured in ``kn_data``)
-     - 30.7 / 27.8
+     - 2,535 (0)
+     - 45.6, with the budgets measured in ``kn_data``
+     - 22.2 / 513.4 (current RTL and budget table)
+     - 32.8 / 29.3
      - 0, 0
-     - 32 min, 2.6 GB (three threads, M2 to M5, block power grid)
-     - ``make synth UNIT=kn_data_issue SIZE=layout``, ``make pnr UNIT=kn_data_issue``
+     - 8 min, 1.9 GB
+     - ``make pnr UNIT=kn_data_issue``
    * - ``kn_data_port``
      - ``kn_data``
      - bank commands, ``kn_data_row_enc``
@@ -1640,13 +1640,13 @@ macros, so both are flops, twice the bits of the old table.
    * - ``kn_data_read``
      - ``kn_data``
      - read stage, ``kn_data_row_dec``
-     - 10,797 (0)
-     - 22.5
-     - not signed off: -135.2 at WC after clock tree synthesis, on 68 ``ack_o`` outputs
-     - not reached
-     - not reached
-     - stopped in detailed routing after 43 min, 8.1 GB
-     - ``make synth UNIT=kn_data_read SIZE=layout``, ``make pnr UNIT=kn_data_read``
+     - 11,151 (0)
+     - 285.9
+     - 50.6 / 677.0 (pins on two layers per edge, the first budget table)
+     - 29.6 / 21.3
+     - 0, 0
+     - 30 min, 8.5 GB
+     - ``make pnr UNIT=kn_data_read``
    * - ``kn_data_rsp``
      - ``kn_data``
      - both ``kn_rsp_fifo``

@@ -1666,7 +1666,7 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The current RTL, with the kn_mshr split and its repair hold tied to the allocation, the kn_mem write side split, the registered bank read row, the reorder buffer start from registered candidates, the registered way-off vector and the stash charge rule, was checked by one run of ``.ci/run`` with an empty HOME on a clean clone of main (commit 57b35af), on all eight cores of a machine that also carried layouts and a synthesis. It passed in about 37 minutes: its test step ran 408 tests in 1,605 s with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers, and ``make coverage`` reported 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) and a hit in all 318 bins of the 41 cover points, merged from 87 top-level databases. The runs below are of the RTL before those changes.
+The current RTL, with the kn_mshr split and its repair hold tied to the allocation, the kn_mem write side split, the registered bank read row, the reorder buffer start from registered candidates, the registered way-off vector and the stash charge rule, was checked by two runs of ``.ci/run`` with an empty HOME on clean clones of main, on all eight cores of a machine that also carried layouts and a synthesis. The first (commit 57b35af) passed in about 37 minutes. The second, on the last commit of the code, the tests and the scripts (1499db1), passed in 19 minutes with the same results: its test step ran 408 tests in 716 s with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers, and ``make coverage`` reported 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) and a hit in all 318 bins of the 41 cover points, merged from 87 top-level databases. The runs below are of the RTL before those changes.
 
 The current RTL was checked by two runs of ``.ci/run``, each with an empty HOME on a clean clone of main. The first ran on the current RTL before the last three top-level tests and the move of the remaining test inputs into ``dv/tests/cases`` (commit 923dca8), on two cores (``taskset -c 0,1``) while the other six cores carried a full-size synthesis, the full-size tests and layouts. It passed in 3,774 s: its test step ran 390 tests in 2,550 s (42 min 30 s) with 389 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers (603 s with two jobs), and ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in all 318 bins of the 41 cover points. The second ran on the last commit of the code and tests with all eight cores of the same loaded machine and passed in 2,148 s: 393 tests with 392 passes and the same expected failure in 1,272 s, all nine proof tasks, the same mutant result in 407 s, and 96.3% of the lines (3,752 of 3,895), 96.9% of the branches (1,542 of 1,591) and all 318 bins, merged from 86 top-level databases. No idle two-core machine was available, so the two-core figure is an upper bound for such a machine.
 

@@ -62,21 +62,21 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 26 block
 | `kn_maint` | the whole unit | 4,219 (0) | 836.9 | 622 / 894 (M2-M7) | 19.3 / 24.3 | 0, 0 | 31 min, 5.4 GB |
 | `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 31,243 (10) | 389.3 | 12.9 / 479 (M2-M7, netlist before the ingress pick change) | 26.1 / 16.3 | 0, 0 | 2 h 51 min, 16 GB |
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 | @kn_mshr_cam@ | | | |
-| `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 | @kn_mshr_issue@ | | | |
-| `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 | @kn_mshr_list@ | | | |
+| `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 | 808.9 / 1,241.8 (second run; the first missed hold by 0.3 and 4.3 ps) | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
+| `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 | 782.5 / 1,242.6 (second run; the first missed hold by 0.2 ps at BC) | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
 | `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 392.7 | @kn_tp_array@ | | | |
 | `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 904.0 | 841.6 / 893.4 (M2-M7) | 0.0 / 0.0 | 0, 0 | 21 min, 3.3 GB |
 | `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 642.2 | 547.8 / 764.6 (M2-M7) | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
 | `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 488.2 | 313.9 / 649.6 (M2-M7) | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
 | `kn_atomic` | part of `kn_tagpipe`: exclusive monitors and their T3 match register | 29,775 (0) | 471.0 | @kn_atomic@ | | | |
 | `kn_repl` | part of `kn_tagpipe`: partition table, counters, stash quotas and victim choice | 36,853 (5) | 115.7 | @kn_repl@ | | | |
-| `kn_mem_wb` | part of `kn_mem`: write-back data entries, data RAM, W beat, forward copies | 5,997 (9) | 786.0 | @kn_mem_wb@ | | | |
+| `kn_mem_wb` | part of `kn_mem`: write-back data entries, data RAM, W beat, forward copies | 5,997 (9) | 786.0 | 670.1 / 1,200.5 (pins on two layers per edge) | 26.0 / 3.3 | 0, 0 | 23 min, 4.6 GB |
 | `kn_mem_trk` | part of `kn_mem`: write tracking, issue and read-port pick, AW queue with RAM copies, B | 29,863 (2) | 204.2 | @kn_mem_trk@ | | | |
 | `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 | 1,006.5 / 1,453.4 | 3.3 / 14.8 | 0, 0 | 56 min, 3.6 GB |
 | `kn_data_bank` | part of `kn_data`: one bank with its queue, command register and row register | 27,128 (48) | 609.1 | @kn_data_bank@ | | | |
-| `kn_data_issue` | part of `kn_data`: bank issue | 2,535 (0) | 34.4 | @kn_data_issue@ | | | |
+| `kn_data_issue` | part of `kn_data`: bank issue | 2,535 (0) | 45.6 | 22.2 / 513.4 | 32.8 / 29.3 | 0, 0 | 8 min, 1.9 GB |
 | `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 471.8 | @kn_data_port@ | | | |
-| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 285.9 | @kn_data_read@ | | | |
+| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 285.9 | 50.6 / 677.0 (pins on two layers per edge, the first kn_data budget table) | 29.6 / 21.3 | 0, 0 | 30 min, 8.5 GB |
 | `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 | not run | | | |
 | `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 | not run | | | |
 | `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,358 (11) | 499.7 | @kn_dist_port@ | | | |
@@ -126,7 +126,7 @@ Verification
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed once on the current RTL, in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv. Row 19 (kn_tp_array) survived its old test once the T2 error flags were settled in T1, because its line is now reached only by a tag error on a way being rewritten; it names the new test `test_tagpipe[tag_error_corrected_ahead_of_lookup]`, which kills it.
 - The partition ledger of the reference model, which checks stash occupancy against the stash quota of the line's partition, is used by the directed `test_stash_hit_quota_of_line_partition` only. The all-feature and random tests keep every line in one home partition and the stash quotas at their reset values, so they never exercise that rule.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs. It checks order only: a burst that is never passed the head is caught by the invariants of the 4-slot task, not by the 2-slot task.
-- `.ci/run` has not been timed on an idle two-core machine. Under `taskset -c 0,1`, with an empty HOME, on a clean clone of the current RTL before the last three top-level tests and the move of the remaining test inputs (923dca8), and while the other six cores carried the full-size synthesis, the full-size tests and layouts, it passed in 3,774 s (63 min; test step 42 min 30 s for 390 tests), inside the 100-minute limit but not the half hour that CI aims at. On the last commit of the code and tests it passed in 2,148 s (36 min; 393 tests in 21 min 12 s) on all eight cores of the same loaded machine, with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.3% of lines and 96.9% of branches covered and every cover bin hit.
+- `.ci/run` has not been timed on an idle two-core machine, nor on two cores at all since the current RTL and its 408 tests. On the RTL before this week's changes, with 390 tests, under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, it passed in 3,774 s (63 min), inside the 100-minute limit. On the last commit of the current code, tests and scripts (1499db1) it passed in 19 minutes on all eight cores of the loaded machine (408 tests in 716 s with 407 passes and the one strict expected failure), with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.4% of lines and 96.8% of branches covered and every one of the 318 cover bins hit.
 
 Behaviour that *Knighton-LLC interface* allows, and costs
 - A filled MSHR whose retirement waits behind another retirement of the same cycle is counted by neither the replay queue nor the free count until it retires, so its waiter can wake a cycle late.
