@@ -981,15 +981,12 @@ machine (``taskset -c 0,1``), and every block passed in 53 minutes with a peak
 of 0.6 GB. The flow
 synthesizes a block only when its netlist is missing or older than its
 sources, so most of a first run is synthesis. The three parts of ``kn_mshr``
-took the place of the ``kn_mshr`` block after those runs. Each passed alone
-(``make gls-run GLS_RUN_UNIT=<block>``) on the netlist of its row in the table
-"Layout blocks at the layout size", and ``make gls`` over all 24 blocks has
-not been run since.
-
-``kn_mem_wb`` and ``kn_mem_trk`` replaced ``kn_mem_wr`` after that run. Each
-passed alone on its own netlist (``make gls-run GLS_RUN_UNIT=kn_mem_wb`` and
-``GLS_RUN_UNIT=kn_mem_trk``), and ``make gls`` over all 23 blocks has not run
-on that RTL.
+took the place of the ``kn_mshr`` block after those runs, and ``kn_mem_wb``
+and ``kn_mem_trk`` that of ``kn_mem_wr``. Each of them, and each block whose
+RTL changed since (``kn_data_bank``, ``kn_data_read``, ``kn_data_issue``,
+``kn_repl``, ``kn_atomic``), passed alone (``make gls-run
+GLS_RUN_UNIT=<block>``) on the netlist of its own synthesis. ``make gls``
+over all 25 blocks has not been run on the current RTL.
 
 .. list-table:: Gate-level reset check of every block
    :header-rows: 1
