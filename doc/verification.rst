@@ -264,7 +264,9 @@ A build reads the ``kn_cfg_pkg`` of its size (``rtl/kn_cfg_layout.f`` or ``rtl/k
 
 Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the block in the enclosing model. There ``kn_slice_chk`` samples undriven nets and fails when reset ends, so the full build binds it to ``kn_mshr`` instead (``dv/top/kn_slice_hier_binds.sv``), whose ports carry the same five nets. Every other checker is bound to a unit inside the slice and runs inside the block as usual. The testbench reads only the ports of ``kn_tb_top``, so it does not need to see into the block.
 
-The full-size tests were run from a clean clone of main at the current RTL with ``make test-full FULL_JOBS=4``. The model build took 2,111 s, and all 11 tests passed in 2 hours 48 minutes (10,054 s) on the shared 8-core machine, which also carried a full-size synthesis, a layout and CI runs. For the first half hour the simulations got about a fifth of a core each, so the run times below are longer than the CPU times. The tests took 16,574 CPU seconds together.
+On the current RTL the 11 full-size tests ran from a clean clone of main (commit 57b35af, whose RTL and testbench the later commits do not change) as the pytest selection of ``make test-full`` in two parts on one model build, and all passed: ``test_hit_latency_full`` (14 cycles), ``test_read_hits_full`` (1.000 lines per cycle), ``test_hit_mix_strobed_full`` (0.901) and ``test_smoke_every_port_every_slice_full`` with three workers in 47 minutes including the model build, then ``test_miss_stream_clean_full`` (0.726), ``test_miss_stream_dirty_full`` (0.697), ``test_first_cycle_after_reset_full``, ``test_bursts_same_id_across_slices_full``, ``test_two_slices_one_port_full``, ``test_random_hot_lines_full`` and ``test_all_features_full`` with four workers in 58 minutes, on the shared machine beside CI runs, layouts and a synthesis. The figures and run times below are of the RTL before the changes of that commit.
+
+The full-size tests were run from a clean clone of main at the earlier RTL with ``make test-full FULL_JOBS=4``. The model build took 2,111 s, and all 11 tests passed in 2 hours 48 minutes (10,054 s) on the shared 8-core machine, which also carried a full-size synthesis, a layout and CI runs. For the first half hour the simulations got about a fifth of a core each, so the run times below are longer than the CPU times. The tests took 16,574 CPU seconds together.
 
 .. list-table::
    :header-rows: 1

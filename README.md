@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests passed on the RTL before the changes listed under "Known issues" and have not all run again since (`make test-full`) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests pass on the current RTL (`make test-full`) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage and a bank row register, read-modify-write row locks, 8-entry response FIFOs | built and tested |
@@ -31,7 +31,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the last `.ci/run` on eight cores, on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full`, on the current RTL where the row says so and otherwise on the RTL before the changes listed under "Known issues" (*Knighton-LLC verification plan*, sections "Status" and "Sizes"). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
+The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the last `.ci/run` on eight cores, on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full` on the current RTL (*Knighton-LLC verification plan*, sections "Status" and "Sizes"). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -44,11 +44,11 @@ The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make 
 | unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 14 | `make test` (test_hit_latency) |
 | dirty evictions in flight, one slice, memory holding W and then B for 500 cycles | >= 32 | 32 with W held, 64 with B held | `make test` (test_dirty_evictions_in_flight) |
 | misses in flight, one slice, memory reads at 400 cycles | 64 | 64 | `make test` (test_misses_in_flight) |
-| read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 (current RTL) | `make test-full` (test_read_hits_full) |
-| 2:1 read:write hit mix, full size, seven reading core ports and one writing | >= 0.85 lines/cycle | 0.901 (current RTL) | `make test-full` (test_hit_mix_strobed_full) |
-| streaming misses, clean victims, full size | >= 0.70 lines/cycle | 0.726 (earlier RTL) | `make test-full` (test_miss_stream_clean_full) |
-| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | 0.708 (earlier RTL) | `make test-full` (test_miss_stream_dirty_full) |
-| unloaded read-hit latency, full size, worst of 10 ports and 16 slices | <= 14 cycles | 14 (current RTL) | `make test-full` (test_hit_latency_full) |
+| read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-full` (test_read_hits_full) |
+| 2:1 read:write hit mix, full size, seven reading core ports and one writing | >= 0.85 lines/cycle | 0.901 | `make test-full` (test_hit_mix_strobed_full) |
+| streaming misses, clean victims, full size | >= 0.70 lines/cycle | 0.726 | `make test-full` (test_miss_stream_clean_full) |
+| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | 0.697 | `make test-full` (test_miss_stream_dirty_full) |
+| unloaded read-hit latency, full size, worst of 10 ports and 16 slices | <= 14 cycles | 14 | `make test-full` (test_hit_latency_full) |
 | partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test` (test_partition_isolation) |
 | MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` (test_mshr_mem[test_reuse_period]) |
 
@@ -112,7 +112,7 @@ Layout
 - `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each new or changed block passes alone (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl and kn_atomic), and `make gls` over all 25 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL before this week's changes (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
 
 Verification
-- The full-size tests (`make test-full`) take hours and stay out of CI. On the RTL before this week's changes all 11 passed with `FULL_JOBS=4` in 2 h 48 min on the shared machine after a model build of 35 min (16,574 CPU seconds of simulation, the all-feature test 2,376 of them; *Knighton-LLC verification plan*, "Sizes"). On the current RTL four of them have run and passed, from a clean clone with three pytest workers in 47 min including the model build (`pytest -m full -k "hit_latency_full or read_hits_full or smoke_every_port or hit_mix_strobed_full"`, the tests of `make test-full`): `test_smoke_every_port_every_slice_full`, `test_read_hits_full` (1.000), `test_hit_mix_strobed_full` (0.901) and `test_hit_latency_full` (14 cycles). The other seven (the two miss streams, the first cycle after reset, same-ID bursts across slices, two slices on one port, random hot lines and all features) have not run on the current RTL, because the whole set takes about three hours here.
+- The full-size tests (`make test-full`) take hours and stay out of CI. On the current RTL all 11 passed from a clean clone, run as the pytest selection of `make test-full` in two parts on one model build: the read-hit, hit-mix, hit-latency and smoke tests with three workers in 47 min including the model build, then the other seven with four workers in 58 min, on the shared machine beside CI runs, layouts and a synthesis (*Knighton-LLC verification plan*, "Sizes").
 - Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 35,000 cycles.
 - `make model` passes on the current models in 213 s on two cores (kn_line_msgs 64 s, kn_tagpipe 118 s, against the 300 s limit of each model), but on this machine under a heavier load the kn_tagpipe model once took 508 s and failed that limit, so it needs a core of its own.
 - The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
