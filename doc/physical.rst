@@ -984,7 +984,8 @@ sources, so most of a first run is synthesis. The three parts of ``kn_mshr``
 took the place of the ``kn_mshr`` block after those runs, and ``kn_mem_wb``
 and ``kn_mem_trk`` that of ``kn_mem_wr``. Each of them, and each block whose
 RTL changed since (``kn_data_bank``, ``kn_data_read``, ``kn_data_issue``,
-``kn_repl``, ``kn_atomic``), passed alone (``make gls-run
+``kn_repl``, ``kn_atomic``, ``kn_tp_array``, ``kn_dist_port``,
+``kn_dist_port_io``), passed alone (``make gls-run
 GLS_RUN_UNIT=<block>``) on the netlist of its own synthesis. ``make gls``
 over all 25 blocks has not been run on the current RTL.
 

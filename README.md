@@ -109,7 +109,7 @@ Layout
 - Layout run time here is set mostly by the load of the shared machine: in the logs of `make pnr UNIT=kn_mem_stat` and `UNIT=kn_data_port` detailed routing took most of the time (kn_mem_stat 38 of 56 minutes), and the router got 0.36 to 0.52 of one core with three threads at a load of 22 to 65 on eight cores. Every OpenROAD step now runs with three threads (`NUM_CORES`), where the flow took every core before. Router memory grows with the routed die area (kn_data_port on its 125 um pin-bound die reached 6.3 GB at 20% of the first pass). Pins on two layers per edge would shrink the pin-bound dies about threefold, but in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so pins stay on M4 and M5 (*Synthesis and layout*, "Run time of a layout").
 - Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
 - Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/) exist for kn_data only; kn_tagpipe's have not been measured. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
-- `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each new or changed block passes alone (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl and kn_atomic), and `make gls` over all 25 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL before this week's changes (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
+- `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each of the 13 new or changed blocks passes alone on the current RTL (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl, kn_atomic, kn_tp_array, kn_dist_port and kn_dist_port_io), and `make gls` over all 25 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL before this week's changes (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
 
 Verification
 - The full-size tests (`make test-full`) take hours and stay out of CI. On the current RTL all 11 passed from a clean clone, run as the pytest selection of `make test-full` in two parts on one model build: the read-hit, hit-mix, hit-latency and smoke tests with three workers in 47 min including the model build, then the other seven with four workers in 58 min, on the shared machine beside CI runs, layouts and a synthesis (*Knighton-LLC verification plan*, "Sizes").
