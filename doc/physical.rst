@@ -1630,11 +1630,11 @@ macros, so both are flops, twice the bits of the old table.
      - bank commands, ``kn_data_row_enc``
      - 16,779 (0)
      - 471.8
-     - not signed off: the second run, with pins on M2 to M5, kept 2 metal spacing violations at M2 pins beside ``clk_i`` through 58 router passes; the first, on the 125 um die, was stopped in routing at 7.7 GB
-     - not reached
-     - 2 DRC violations in routing
-     - first run stopped after 21 min, second still routing after 62 min of routing
-     - ``make synth UNIT=kn_data_port SIZE=layout``, ``make pnr UNIT=kn_data_port``
+     - 134.6 / 498.5 (third run, pins on M4 and M5; the second, with pins on M2 to M5, kept 2 metal spacing violations at M2 pins beside ``clk_i`` through 58 router passes; the first, on the 125 um die, was stopped in routing at 7.7 GB)
+     - 44.6 / 32.7
+     - 0, 0
+     - 47 min, 10.3 GB
+     - ``make pnr UNIT=kn_data_port``
    * - ``kn_data_read``
      - ``kn_data``
      - read stage, ``kn_data_row_dec``

@@ -75,7 +75,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 | 1,006.5 / 1,453.4 | 3.3 / 14.8 | 0, 0 | 56 min, 3.6 GB |
 | `kn_data_bank` | part of `kn_data`: one bank with its queue, command register and row register | 27,128 (48) | 609.1 | @kn_data_bank@ | | | |
 | `kn_data_issue` | part of `kn_data`: bank issue | 2,535 (0) | 45.6 | 22.2 / 513.4 | 32.8 / 29.3 | 0, 0 | 8 min, 1.9 GB |
-| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 471.8 | @kn_data_port@ | | | |
+| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 471.8 | 134.6 / 498.5 (third run; pins on M4 and M5) | 44.6 / 32.7 | 0, 0 | 47 min, 10.3 GB |
 | `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 285.9 | 50.6 / 677.0 (pins on two layers per edge, the first kn_data budget table) | 29.6 / 21.3 | 0, 0 | 30 min, 8.5 GB |
 | `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 | not run | | | |
 | `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 | not run | | | |
