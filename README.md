@@ -105,7 +105,7 @@ Timing and synthesis
 - Each unit and block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<unit> SIZE=layout`). As mapped inside the layout-size kn_top, kn_mshr_cam has the least (119.9 ps). The unit slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit (kn_repl's unchanged victim path measured between -90.6 and +115.7 ps across RTL variants while the stash compare was built).
 
 Layout
-- @LAYOUT_STATE@
+- Of the 25 layout blocks (table above), 14 are signed off: kn_mshr_list, kn_mshr_issue, kn_mem_wb, kn_mem_stat, kn_data_issue, kn_data_read and kn_data_port on the current RTL and configuration (kn_mem_wb and kn_data_read with pins on two layers per edge, the configuration of their runs), and kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_dist_rsp and kn_dist_rsp_ack on their current RTL but routed on M2 to M7 before blocks were limited to M2 to M5 for their parents (kn_tp_commit with hold met at exactly 0.0 ps). kn_ingress was signed off on a netlist before its pick change and needed 16 GB, and it has not run again. kn_mshr_list and kn_mshr_issue missed hold by 0.2 to 4.3 ps in their first runs, after the routed wires took some of the repaired hold, and passed in their second runs once the hold repair aimed 20 ps above zero (`HOLD_SLACK_MARGIN`). @RUNNING@ The others have not been laid out on their current RTL: kn_tp_array, kn_mshr_cam, kn_mem_trk, kn_atomic, kn_repl, kn_data_bank, kn_data_rsp, kn_fill_merge, kn_dist_port and kn_dist_port_io. kn_data_bank failed twice before its row was registered (hold at the macros' write data pins after the macro placer spread them, then all 576 `rdata_o` outputs at -170.6 ps under the 1,280 ps budget that the registered row has now removed).
 - Layout run time here is set mostly by the load of the shared machine: in the logs of `make pnr UNIT=kn_mem_stat` and `UNIT=kn_data_port` detailed routing took most of the time (kn_mem_stat 38 of 56 minutes), and the router got 0.36 to 0.52 of one core with three threads at a load of 22 to 65 on eight cores. Every OpenROAD step now runs with three threads (`NUM_CORES`), where the flow took every core before. Router memory grows with the routed die area (kn_data_port on its 125 um pin-bound die reached 6.3 GB at 20% of the first pass). Pins on two layers per edge would shrink the pin-bound dies about threefold, but in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so pins stay on M4 and M5 (*Synthesis and layout*, "Run time of a layout").
 - Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
 - Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/) exist for kn_data only; kn_tagpipe's have not been measured. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
