@@ -408,10 +408,12 @@ A part laid out on its own gets the unit SDC at its ports, so a path that
 runs through it from input to output, which was internal to the unit, gets a
 705 ps budget at each end and 940 ps for its own logic. Such paths set the
 worst slack of most parts in the table "Layout blocks at the layout size".
-``kn_atomic`` misses by 246.1 ps on one of them, from the MSHR retirement
-index (``retire_idx_i``) to the T2 monitor match (``match_t2_o``), which
-``kn_tagpipe`` registers, so inside that unit the path has one port budget,
-not two.
+``kn_atomic`` used to miss by 246.1 ps on one of them, from the MSHR
+retirement index (``retire_idx_i``) to the T2 monitor match
+(``match_t2_o``), which ``kn_tagpipe`` registered. The match register now
+sits inside ``kn_atomic`` (``match_t3_q``), so that path ends at a flop of
+the block, which meets the clock alone by 471.0 ps (*Knighton-LLC design
+review*, "Feedthrough of kn_atomic").
 
 The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 (``WC`` and ``BC``) are checked at sign-off. The macros have one library each,
@@ -1517,14 +1519,14 @@ macros, so both are flops, twice the bits of the old table.
      - ``make pnr UNIT=kn_mshr_list``
    * - ``kn_tp_array``
      - ``kn_tagpipe``
-     - ``kn_tag_ram``, T1 and T2
-     - 22,595 (34)
-     - 341.4
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_tp_array SIZE=layout``
+     - ``kn_tag_ram``, T1 and T2, way-off register
+     - 22,685 (34)
+     - 392.7
+     - not signed off: global routing on M2 to M5 had not converged after more than an hour (about 18,000 congestion entries after 30 extra iterations) when the run was stopped; setup estimate after clock tree synthesis 60.6 at WC
+     - not reached
+     - not reached
+     - stopped in global routing after 75 min, 1.4 GB so far
+     - ``make pnr UNIT=kn_tp_array``
    * - ``kn_tp_commit``
      - ``kn_tagpipe``
      - T4 commit and T5 issue
@@ -1557,9 +1559,9 @@ macros, so both are flops, twice the bits of the old table.
      - ``make synth UNIT=kn_replay_q SIZE=layout``, ``make pnr UNIT=kn_replay_q``
    * - ``kn_atomic``
      - ``kn_tagpipe``
-     - exclusive monitors
-     - 29,973 (0)
-     - -246.1
+     - exclusive monitors and their T3 match register
+     - 29,775 (0)
+     - 471.0
      - not run
      - not run
      - not run
@@ -1580,7 +1582,7 @@ macros, so both are flops, twice the bits of the old table.
      - write-back data buffer: entries and pins, data RAM, W beat, forward copies
      - 5,997 (9)
      - 786.0
-     - 670.1 / 1,200.5 (pins on two layers per edge)
+     - 670.1 / 1,200.5 (M2 to M7, pins on two layers per edge)
      - 26.0 / 3.3
      - 0, 0
      - 23 min, 4.6 GB
@@ -1607,14 +1609,14 @@ macros, so both are flops, twice the bits of the old table.
      - ``make synth UNIT=kn_mem_stat SIZE=layout``, ``make pnr UNIT=kn_mem_stat``
    * - ``kn_data_bank``
      - ``kn_data``
-     - one bank with its queue and command register
-     - 26,526 (48)
-     - 604.1
-     - not signed off, ``rdata_o`` -170.6 at WC in the setup repair after clock tree synthesis (second run)
+     - one bank with its queue, command register and row register
+     - 27,128 (48)
+     - 609.1
+     - not signed off: the third run, the first with the registered row, met setup by 1.8 at WC after the repair of clock tree synthesis and hold by 20 after 3,426 hold buffers, and was stopped in global routing with congestion iterations (the second run had ``rdata_o`` at -170.6 there)
      - not reached
      - not reached
-     - stopped after 43 min, 1.5 GB
-     - ``make synth UNIT=kn_data_bank SIZE=layout``
+     - stopped in global routing
+     - ``make pnr UNIT=kn_data_bank``
    * - ``kn_data_issue``
      - ``kn_data``
      - bank issue
@@ -1670,11 +1672,11 @@ macros, so both are flops, twice the bits of the old table.
      - core port: ``kn_dist_rd_split``, ``kn_dist_wr_split``, ``kn_rob``, ``kn_wr_tracker``
      - 36,358 (11)
      - 499.7
-     - not run
-     - not run
-     - not run
-     - not run
-     - ``make synth UNIT=kn_dist_port SIZE=layout``
+     - not signed off: its first run on the current RTL was stopped in detailed routing
+     - not reached
+     - not reached
+     - stopped in detailed routing
+     - ``make synth UNIT=kn_dist_port SIZE=layout``, ``make pnr UNIT=kn_dist_port``
    * - ``kn_dist_port_io``
      - ``kn_dist``
      - I/O port, the same modules

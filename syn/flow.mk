@@ -58,7 +58,7 @@ block_module = $(or $($(1)_MODULE),$(1))
 # signed off.
 kn_tagpipe_BLOCKS := kn_tp_array kn_tp_commit kn_tp_errors kn_replay_q kn_atomic kn_repl
 kn_data_BLOCKS := kn_data_bank kn_data_issue kn_data_port kn_data_read kn_data_rsp kn_fill_merge
-kn_mem_BLOCKS := kn_mem_wr kn_mem_stat
+kn_mem_BLOCKS := kn_mem_wb kn_mem_trk kn_mem_stat
 kn_dist_BLOCKS := kn_dist_port kn_dist_port_io kn_dist_rsp kn_dist_rsp_ack
 PARENT_UNITS := kn_tagpipe kn_data kn_mem kn_dist
 MACRO_BLOCKS := $(foreach parent,$(PARENT_UNITS),$($(parent)_BLOCKS))
