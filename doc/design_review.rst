@@ -113,7 +113,7 @@ First review
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
      - build infeasible
      - ``make pnr`` lays the build out unit by unit from one config and SDC, each unit under about 40,000 cells, with the WDB and partition table in RAM.
-     - open: ``kn_csr``, ``kn_maint``, ``kn_tp_commit``, ``kn_tp_errors``, ``kn_replay_q``, ``kn_mem_stat`` and both ``kn_dist_rsp`` lanes are signed off on the current RTL and ``kn_ingress`` on an older netlist. ``kn_mshr`` and ``kn_mem_wr`` are over the cell limit, neither ``kn_data_bank`` layout reached sign-off, the second ``kn_data_issue`` layout misses setup by 1.3 ps, the first ``kn_data_read`` layout by 135.2 ps after clock tree synthesis, and the other blocks and the logic that lies in no block have not been laid out
+     - open: 14 of the 25 blocks are signed off (README, "Layout blocks"). No block is over the cell limit since ``kn_mshr`` and ``kn_mem_wr`` were split. ``kn_tp_array``, ``kn_data_bank`` and ``kn_dist_port`` were stopped in routing, seven blocks have not been laid out on their current RTL, and the parents have been taken through placement only, on ``kn_mem``
      - ``make pnr`` (*Synthesis and layout*, sections "Layout blocks" and "Results")
 
 Second review
