@@ -100,8 +100,8 @@ The parents hold logic of their own around their blocks. Their cells come from Y
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
 
 Timing and synthesis
-- At the layout size on the current RTL (`make synth UNIT=kn_top SIZE=layout`, which runs `make synth-buffered SIZE=layout` after it; Yosys and the per-unit timing about an hour, buffering 10 min at 3.6 GB) kn_top is 1,063,655 cells with 576 macros. Every path within the slew limit meets 2.35 ns, the worst by 302.4 ps. Over all paths the worst is -409.4 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered. With those nets buffered (`repair_design` before placement, no wire RC and no timing repair) every path of the design meets: the worst has 247.7 ps, inside kn_rob of a kn_dist port (`chain_slot_q` to `pick_slot_q`, depth 53), every path between slice-0 units has 335.5 ps or more (from kn_maint 1,321.7 ps, from kn_tagpipe 679.8 ps) and every path between kn_dist parts 700.8 ps or more. Before this week's changes the same run had -143.0 ps on the way power-down path and -101.3 ps on 256 endpoints inside kn_rob (*Knighton-LLC design review*, sections "Timing of the way power-down path" and "Timing of the reorder buffer start path").
-- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On the RTL before this week's changes the design was 10,941,131 cells with 11,424 macros and 19.67 mm2, every path within the slew limit met by 38.6 ps, and after buffering the power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Both paths are removed in the current RTL and meet at the layout size as above, but the full-size figures are not measured.
+- At the layout size on the current RTL (`make synth UNIT=kn_top SIZE=layout`, which runs `make synth-buffered SIZE=layout` after it; Yosys and the per-unit timing about an hour, buffering 10 min at 3.6 GB) kn_top is 1,063,655 cells with 576 macros. Every path within the slew limit meets 2.35 ns, the worst by 302.4 ps. Over all paths the worst is -409.4 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered. With those nets buffered (`repair_design` before placement, no wire RC and no timing repair) every path of the design meets: the worst has 247.7 ps, inside kn_rob of a kn_dist port (`chain_slot_q` to `pick_slot_q`, depth 53), every path between slice-0 units has 335.5 ps or more (from kn_maint 1,321.7 ps, from kn_tagpipe 679.8 ps) and every path between kn_dist parts 700.8 ps or more. On the RTL of commit 96c09ec the same run had -143.0 ps on the way power-down path and -101.3 ps on 256 endpoints inside kn_rob (*Knighton-LLC design review*, sections "Timing of the way power-down path" and "Timing of the reorder buffer start path").
+- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On the RTL of commit 96c09ec the design was 10,941,131 cells with 11,424 macros and 19.67 mm2, every path within the slew limit met by 38.6 ps, and after buffering the power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Both paths are removed in the current RTL and meet at the layout size as above, but the full-size figures are not measured.
 - Each unit and block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<unit> SIZE=layout`). As mapped inside the layout-size kn_top, kn_mshr_cam has the least (119.9 ps). The unit slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit (kn_repl's unchanged victim path measured between -90.6 and +115.7 ps across RTL variants while the stash compare was built).
 
 Layout
@@ -110,7 +110,7 @@ Layout
 - Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
 - A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop; its first run then failed removal by 0.3 ps at a flop that sees the clock at 166 ps. In kn_mshr_list, kn_mshr_issue and kn_mem_wb the hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay was the closest path (-0.2 and -4.3 ps before the 20 ps hold margin, 3.3 ps in kn_mem_wb).
 - Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/) exist for kn_data only; kn_tagpipe's have not been measured. For five kn_data ports (`rd_i`, `rd_valid_i`, `wdata_i` of kn_data_read and `lock_set_i`, `lock_way_i` of kn_data_issue) the SDC sets both the generated table's budget, which adds 235 ps for the wires between blocks, and a hand-written budget measured in the same synthesis without that allowance; the hand-written one comes later and wins, and so do the hand-written `row_i`, fill-queue and `lock_valid_i` budgets, which no table covers. One mechanism should set them all. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
-- `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each of the 13 new or changed blocks passes alone on the current RTL (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl, kn_atomic, kn_tp_array, kn_dist_port and kn_dist_port_io), and `make gls` over all 25 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL before this week's changes (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
+- `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each of the 13 new or changed blocks passes alone on the current RTL (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl, kn_atomic, kn_tp_array, kn_dist_port and kn_dist_port_io), and `make gls` over all 25 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL of commit 96c09ec (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
 
 Verification
 - The full-size tests (`make test-full`) take hours and stay out of CI. On the current RTL all 11 passed from a clean clone, run as the pytest selection of `make test-full` in two parts on one model build: the read-hit, hit-mix, hit-latency and smoke tests with three workers in 47 min including the model build, then the other seven with four workers in 58 min, on the shared machine beside CI runs, layouts and a synthesis (*Knighton-LLC verification plan*, "Sizes").
@@ -127,7 +127,7 @@ Verification
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed once on the current RTL, in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv. Row 19 (kn_tp_array) survived its old test once the T2 error flags were settled in T1, because its line is now reached only by a tag error on a way being rewritten; it names the new test `test_tagpipe[tag_error_corrected_ahead_of_lookup]`, which kills it.
 - The partition ledger of the reference model, which checks stash occupancy against the stash quota of the line's partition, is used by the directed `test_stash_hit_quota_of_line_partition` only. The all-feature and random tests keep every line in one home partition and the stash quotas at their reset values, so they never exercise that rule.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs. It checks order only: a burst that is never passed the head is caught by the invariants of the 4-slot task, not by the 2-slot task.
-- `.ci/run` has not been timed on an idle two-core machine, nor on two cores at all since the current RTL and its 408 tests. On the RTL before this week's changes, with 390 tests, under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, it passed in 3,774 s (63 min), inside the 100-minute limit. On the last commit of the current code, tests and scripts (1499db1) it passed in 19 minutes on all eight cores of the loaded machine (408 tests in 716 s with 407 passes and the one strict expected failure), with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.4% of lines and 96.8% of branches covered and every one of the 318 cover bins hit.
+- `.ci/run` has not been timed on an idle two-core machine, nor on two cores at all since the current RTL and its 408 tests. On the RTL of commit 923dca8, with 390 tests, under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, it passed in 3,774 s (63 min), inside the 100-minute limit. On the last commit of the current code, tests and scripts (1499db1) it passed in 19 minutes on all eight cores of the loaded machine (408 tests in 716 s with 407 passes and the one strict expected failure), with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.4% of lines and 96.8% of branches covered and every one of the 318 cover bins hit.
 
 Behaviour that *Knighton-LLC interface* allows, and costs
 - A filled MSHR whose retirement waits behind another retirement of the same cycle is counted by neither the replay queue nor the free count until it retires, so its waiter can wake a cycle late.
