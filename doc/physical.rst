@@ -1672,10 +1672,10 @@ macros, so both are flops, twice the bits of the old table.
      - core port: ``kn_dist_rd_split``, ``kn_dist_wr_split``, ``kn_rob``, ``kn_wr_tracker``
      - 36,358 (11)
      - 499.7
-     - not signed off: its first run on the current RTL was stopped in detailed routing
+     - not signed off: its first run on the current RTL was stopped in global routing with congestion iterations
      - not reached
      - not reached
-     - stopped in detailed routing
+     - stopped in global routing
      - ``make synth UNIT=kn_dist_port SIZE=layout``, ``make pnr UNIT=kn_dist_port``
    * - ``kn_dist_port_io``
      - ``kn_dist``

@@ -79,7 +79,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 285.9 | 50.6 / 677.0 (pins on two layers per edge, the first kn_data budget table) | 29.6 / 21.3 | 0, 0 | 30 min, 8.5 GB |
 | `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 | not run | | | |
 | `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 | not run | | | |
-| `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,358 (11) | 499.7 | not signed off: stopped in detailed routing, its first run on the current RTL | | | |
+| `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,358 (11) | 499.7 | not signed off: its first run on the current RTL was stopped in global routing with congestion iterations | | | |
 | `kn_dist_port_io` | part of `kn_dist`: I/O port, the same modules | 37,051 (11) | 480.6 | not run on the current RTL | | | |
 | `kn_dist_rsp` | part of `kn_dist`: read-line lane | 13,977 (18) | 827.7 | 585.7 / 1,121.2 (M2-M7) | 6.1 / 1.4 | 0, 0 | 4 h 18 min, 10.3 GB |
 | `kn_dist_rsp_ack` | part of `kn_dist`: acknowledgement lane | 8,051 (0) | 1,023.3 | 647.2 / 1,176.3 (M2-M7) | 3.1 / 8.8 | 0, 0 | 1 h 48 min, 4.5 GB |
@@ -105,7 +105,7 @@ Timing and synthesis
 - Each unit and block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<unit> SIZE=layout`). As mapped inside the layout-size kn_top, kn_mshr_cam has the least (119.9 ps). The unit slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit (kn_repl's unchanged victim path measured between -90.6 and +115.7 ps across RTL variants while the stash compare was built).
 
 Layout
-- Of the 25 layout blocks (table above), 14 are signed off: kn_mshr_list, kn_mshr_issue, kn_mem_wb, kn_mem_stat, kn_data_issue, kn_data_read and kn_data_port on the current RTL and configuration (kn_mem_wb and kn_data_read with pins on two layers per edge, the configuration of their runs, and kn_mem_wb on M2 to M7, because the parent list of kn_mem still named kn_mem_wr then), and kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_dist_rsp and kn_dist_rsp_ack on their current RTL but routed on M2 to M7 before blocks were limited to M2 to M5 for their parents (kn_tp_commit with hold met at exactly 0.0 ps). kn_ingress was signed off on a netlist before its pick change and needed 16 GB, and it has not run again. kn_mshr_list and kn_mshr_issue missed hold by 0.2 to 4.3 ps in their first runs, after the routed wires took some of the repaired hold, and passed in their second runs once the hold repair aimed 20 ps above zero (`HOLD_SLACK_MARGIN`). kn_tp_array (first run) and kn_data_bank (third run) were stopped in global routing, both with congestion on M2 to M5, and kn_dist_port was stopped in detailed routing. The others have not been laid out on their current RTL: kn_mshr_cam, kn_mem_trk, kn_atomic, kn_repl, kn_data_rsp, kn_fill_merge and kn_dist_port_io. kn_data_bank failed twice before its row was registered (hold at the macros' write data pins after the macro placer spread them, then all 576 `rdata_o` outputs at -170.6 ps under the 1,280 ps budget that the registered row has now removed).
+- Of the 25 layout blocks (table above), 14 are signed off: kn_mshr_list, kn_mshr_issue, kn_mem_wb, kn_mem_stat, kn_data_issue, kn_data_read and kn_data_port on the current RTL and configuration (kn_mem_wb and kn_data_read with pins on two layers per edge, the configuration of their runs, and kn_mem_wb on M2 to M7, because the parent list of kn_mem still named kn_mem_wr then), and kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_dist_rsp and kn_dist_rsp_ack on their current RTL but routed on M2 to M7 before blocks were limited to M2 to M5 for their parents (kn_tp_commit with hold met at exactly 0.0 ps). kn_ingress was signed off on a netlist before its pick change and needed 16 GB, and it has not run again. kn_mshr_list and kn_mshr_issue missed hold by 0.2 to 4.3 ps in their first runs, after the routed wires took some of the repaired hold, and passed in their second runs once the hold repair aimed 20 ps above zero (`HOLD_SLACK_MARGIN`). kn_tp_array (first run) and kn_data_bank (third run) were stopped in global routing, both with congestion on M2 to M5, and kn_dist_port (first run) was stopped in global routing with congestion iterations as well. The others have not been laid out on their current RTL: kn_mshr_cam, kn_mem_trk, kn_atomic, kn_repl, kn_data_rsp, kn_fill_merge and kn_dist_port_io. kn_data_bank failed twice before its row was registered (hold at the macros' write data pins after the macro placer spread them, then all 576 `rdata_o` outputs at -170.6 ps under the 1,280 ps budget that the registered row has now removed).
 - Layout run time here is set mostly by the load of the shared machine: in the logs of `make pnr UNIT=kn_mem_stat` and `UNIT=kn_data_port` detailed routing took most of the time (kn_mem_stat 38 of 56 minutes), and the router got 0.36 to 0.52 of one core with three threads at a load of 22 to 65 on eight cores. Every OpenROAD step now runs with three threads (`NUM_CORES`), where the flow took every core before. Router memory grows with the routed die area (kn_data_port on its 125 um pin-bound die reached 6.3 GB at 20% of the first pass). Pins on two layers per edge would shrink the pin-bound dies about threefold, but in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so pins stay on M4 and M5 (*Synthesis and layout*, "Run time of a layout").
 - Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
 - A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop; its first run then failed removal by 0.3 ps at a flop that sees the clock at 166 ps. In kn_mshr_list, kn_mshr_issue and kn_mem_wb the hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay was the closest path (-0.2 and -4.3 ps before the 20 ps hold margin, 3.3 ps in kn_mem_wb).
