@@ -65,11 +65,19 @@ proc other_pins {net direction} {
   return $pins
 }
 
-# A block input is driven from the parent's registers when its fan-in in the
-# parent's top module reaches only those registers, with no port, block or
-# kept submodule on the way. The walk gives up past a limit of nets.
-proc from_registers {net} {
-  global parent_q
+# Walk the parent's top module from a block port net, against the signal
+# (upstream, from an input) or with it (downstream, from an output). The port
+# qualifies when every path ends at one of the parent's register pins in
+# ends, with no port, block or kept submodule on the way. The walk gives up
+# past a limit of nets.
+proc reaches_only_registers {net upstream ends} {
+  if {$upstream} {
+    set near output
+    set far input
+  } else {
+    set near input
+    set far output
+  }
   set frontier [list $net]
   set seen {}
   while {[llength $frontier] > 0} {
@@ -83,16 +91,16 @@ proc from_registers {net} {
     if {[dict size $seen] > 400} {
       return 0
     }
-    if {[llength [get_ports -quiet -of_objects $net]] > 0 || [llength [other_pins $net output]] > 0} {
+    if {[llength [get_ports -quiet -of_objects $net]] > 0 || [llength [other_pins $net $near]] > 0} {
       return 0
     }
-    foreach driver [leaf_pins $net output] {
-      if {[dict exists $parent_q [get_full_name $driver]]} {
+    foreach pin [leaf_pins $net $near] {
+      if {[dict exists $ends [get_full_name $pin]]} {
         continue
       }
-      foreach input [get_pins -of_objects [get_cells -of_objects $driver]] {
-        if {[get_property $input direction] eq "input"} {
-          lappend frontier [get_nets -of_objects $input]
+      foreach next [get_pins -of_objects [get_cells -of_objects $pin]] {
+        if {[get_property $next direction] eq $far} {
+          lappend frontier [get_nets -of_objects $next]
         }
       }
     }
@@ -100,38 +108,17 @@ proc from_registers {net} {
   return 1
 }
 
-# A block output feeds the parent's registers when its fan-out in the top
-# module ends only at their data pins
+# A block input is driven from the parent's registers when its fan-in reaches
+# only their outputs, and a block output feeds them when its fan-out ends only
+# at their data pins
+proc from_registers {net} {
+  global parent_q
+  return [reaches_only_registers $net 1 $parent_q]
+}
+
 proc to_registers {net} {
   global parent_d
-  set frontier [list $net]
-  set seen {}
-  while {[llength $frontier] > 0} {
-    set net [lindex $frontier 0]
-    set frontier [lrange $frontier 1 end]
-    set name [get_full_name $net]
-    if {[dict exists $seen $name]} {
-      continue
-    }
-    dict set seen $name 1
-    if {[dict size $seen] > 400} {
-      return 0
-    }
-    if {[llength [get_ports -quiet -of_objects $net]] > 0 || [llength [other_pins $net input]] > 0} {
-      return 0
-    }
-    foreach load [leaf_pins $net input] {
-      if {[dict exists $parent_d [get_full_name $load]]} {
-        continue
-      }
-      foreach output [get_pins -of_objects [get_cells -of_objects $load]] {
-        if {[get_property $output direction] eq "output"} {
-          lappend frontier [get_nets -of_objects $output]
-        }
-      }
-    }
-  }
-  return 1
+  return [reaches_only_registers $net 0 $parent_d]
 }
 
 proc max_arrival {pin} {
