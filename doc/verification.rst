@@ -31,6 +31,8 @@ The Python side lives in ``dv/top``:
      - cocotb-coverage cover points and the observer that infers the line-level ones from port and memory traffic
    * - ``cover_report.py``
      - merges the cover databases of a run and lists every bin with its hits (see Cover points)
+   * - ``ledger_traffic.py``
+     - ``LedgerTraffic``, random requests on partitions and sets of their own that the partition ledger follows, with the partition table writes and counter reads of those partitions (see Partition accounting)
    * - ``runner.py``
      - builds ``kn_tb_top`` from ``rtl/kn_cfg_<size>.f``, ``rtl/kn_top.f``, ``rtl/kn_checkers.f`` and the wrapper through ``dv/kn_sim.py``, and at the full size with ``kn_slice`` as a hierarchical block (``kn_slice_hier.vlt``, ``kn_slice_hier_binds.sv``)
    * - ``cocotb_*.py``, ``test_*.py``
@@ -88,9 +90,9 @@ A test that runs one stimulus per parameter set has the seed of each set written
    * - ``top_seed.toml``
      - the seed of every top-level test that does not name its own
    * - ``top_allfeature.toml``
-     - seeds, operations and phases of both sizes of the all-feature test, its WAY_POWER sequence, the shapes that the ports answer themselves, the order of the ECC steps, and the pools of hints, partition settings, regulator settings, INTERNAL_SHARE slots, backpressure, memory latencies and scrub intervals
+     - seeds, operations and phases of both sizes of the all-feature test and of its case with the ledger traffic, the partitions, sets and entry pools of that traffic, its WAY_POWER sequence, the shapes that the ports answer themselves, the order of the ECC steps, and the pools of hints, partition settings, regulator settings, INTERNAL_SHARE slots, backpressure, memory latencies and scrub intervals
    * - ``top_random.toml``
-     - seeds and burst counts of the random tests
+     - seeds and burst counts of the random tests, and the ledger traffic of ``test_random_ledger_layout``
    * - ``top_bursts.toml``
      - the strobes and the port-error shapes of the burst tests
    * - ``top_power.toml``
@@ -144,7 +146,7 @@ Reference model
    * - ``quota.py``
      - partition accounting checks on monitor samples
    * - ``ledger.py``
-     - ``PartitionLedger``, the lines, ways, partitions and stash bits of directed traffic, with the exact counters they give
+     - ``PartitionLedger``, the lines, ways, partitions and stash bits of the traffic it follows, with the exact counters they give, and ``LedgerBranches``, every ledger state that requests in flight across a partition table write can leave
    * - ``memport.py``
      - the rules of the memory ports
 
@@ -211,12 +213,16 @@ Partition accounting
 
 Stash occupancy follows the same ceiling against the stash quota, and it never exceeds occupancy. The ceiling holds whichever partition sent the stash, because a stash sets a line's stash bit only while the stash occupancy of the partition that owns the line after the stash is below that partition's stash quota. On a miss that allocates this is the stash's own partition. On a hit it is the partition recorded in the line, which keeps its partition and way, so a stash of partition A onto a line of partition B is checked against B's stash quota and raises B's stash occupancy. A stash hit on a line whose stash bit is already set changes no counter.
 
-Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to the model, which then gets every line request as the monitor reports it. The ledger applies the requests in that order, so the test keeps requests that can meet on a line or a quota apart in time or on one port. It allocates as section "Victims" of *Knighton-LLC interface* says, as long as that needs no RRIP state, and raises ``LedgerLimit`` when a miss would have to choose a victim among valid lines by their RRPVs, or when a request meets an exclusive monitor, a memory error or an uncorrectable error. For every slice and partition it then gives occupancy, stash occupancy, hits and misses.
+Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to the model, which then gets every line request as the monitor reports it. The ledger applies the requests in that order, so the test keeps requests that can meet on a line or a quota apart in time or on one port. It allocates as section "Victims" of *Knighton-LLC interface* says, as long as that needs no RRIP state, and raises ``LedgerLimit`` when a miss would have to choose a victim among two or more valid candidates by their RRPVs, or when a request meets an exclusive monitor, a memory error or an uncorrectable error. For every slice and partition it then gives occupancy, stash occupancy, hits and misses.
+
+The random and all-feature tests follow the ledger under traffic with ``LedgerTraffic``. Partitions 6 to 9, which no other request of these tests carries, get way masks, capacity quotas and stash quotas drawn from their case table, and their requests go to ten sets of every slice that no other step of the test reaches, two lines per set. Core and I/O reads, core writes, I/O writes, stashes and 64-bit atomic adds, full and partial, with every hint and any of the four partitions, run from every port, up to four at a time. A stash of one partition therefore often lands on a line that another partition owns. Two requests in flight together never share a set, nor the counters of a partition in a slice (their own partition and every partition that owns a line of their set), so the order in which a slice applies them changes no counter, and each is applied to the ledger when its response arrives. With two lines per set a miss never chooses among valid candidates by RRPV. A miss that fetches keeps its line pending until the fill is written, a little after its response, and a pending way is no victim candidate. *Knighton-LLC interface* does not say how long that takes, so the next request to a set waits 64 cycles after the last response in it.
+
+The entries of these partitions are rewritten under traffic. A request in flight while its entry is written may be decided with the old or the new one (*Knighton-LLC interface*, sections "Partition table" and "Stashing"). ``LedgerBranches`` therefore applies it once with every entry that was current at some cycle between its AR or AW handshake and its response, for its own partition and for the partition that owns its line, and keeps every state that results, merging equal ones. After each such write, once none of the ledger's requests is in flight, the test reads MON_OCCUPANCY, MON_STASH_OCCUPANCY, MON_HITS and MON_MISSES of the four partitions in every slice, keeps the states that give those values and fails when none does. Only the ledger's own requests change these counters, so the read is exact while the rest of the traffic runs. The same samples go through the capacity and stash ceilings of ``QuotaChecker``. A maintenance command or way power change first waits until none of the ledger's requests is in flight, and those requests then wait until it has completed. The ledger drops or cleans the lines in the command's scope, or drops the lines of the ways powered down. A reset restarts the ledger from the reset entries. Under the key ``ledger`` the random test writes to its ``checks.json``, and the all-feature test to its ``steps_seed<N>.json``, the number of requests, table writes, counter reads and requests that forked the ledger, and how often each victim and stash rule decided an outcome.
 
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 419 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 425 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -229,17 +235,17 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - run by
    * - reference model self-tests
      - ``dv/model``
-     - 135
+     - 149
      - no simulator
      - ``make test`` (CI)
    * - unit tests
      - ``dv/unit``
-     - 172
+     - 176
      - the unit sizes listed below
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 86
+     - 89
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -253,7 +259,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 408 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran the 390 tests of its time, with 389 passes and the same expected failure. ``test_dirty_evictions_in_flight``, ``test_misses_in_flight`` and ``test_replay_backstop_slow_memory`` came after both runs and have run on their own (see Performance).
+``make test`` runs ``pytest -m "not full" dv``, which is 414 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran the 390 tests of its time, with 389 passes and the same expected failure. ``test_dirty_evictions_in_flight``, ``test_misses_in_flight`` and ``test_replay_backstop_slow_memory`` came after both runs and have run on their own (see Performance), and so have ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` (see All-feature random test).
 
 Sizes
 -----
@@ -456,6 +462,10 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_random_long_layout``
      - layout
      - 20,000 random bursts in eight phases over 64 hot lines and 24 lines of one set, memory latencies drawn from 10 to 200 cycles and backpressure per phase
+     - passed
+   * - ``test_random_ledger_layout``
+     - layout
+     - 400 random bursts of partitions 0 to 3 to hot lines at backpressure 0 and 0.4, beside 240 requests of the ledger traffic of partitions 6 to 9 (see Partition accounting). Every 50 to 250 cycles a way mask, capacity quota or stash quota of one of those partitions is rewritten under traffic and their counters in every slice are compared with the ledger, and again at the end of each level with nothing in flight
      - passed
    * - ``test_errors[errors_memory_read]``
      - layout
@@ -744,6 +754,10 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_all_features_full_table_layout``
      - layout
      - the full-size case table of the all-feature test on seed 21 at the layout size (see Size of the full-size run)
+     - passed
+   * - ``test_all_features_ledger_layout[14]``
+     - layout
+     - the all-feature test with the ledger traffic beside it (see All-feature random test)
      - passed
    * - ``test_all_features_full``
      - full
@@ -1266,8 +1280,8 @@ Reference model self-tests
      - 4
      - QuotaChecker: the ceiling after a lowered quota, occupancy bounded by the lines a partition could allocate, no-allocate requests install nothing: ``test_quota_ceiling_follows_a_lowered_quota``, ``test_occupancy_bounded_by_lines_the_partition_touched``, ``test_no_allocate_reads_do_not_count_as_installs``, ``test_no_allocate_atomic_does_not_install``
    * - stash quotas and the partition ledger
-     - 10
-     - A stash hit is checked against the stash quota of the line's partition and charges that partition, below and at that quota, a hit on a stashed line changes no counter, a stash miss over its own quota is written around, a lowered stash quota keeps its bits until core read hits make room, invalidation returns stash occupancy, the ledger's victim rules and its limit, the ledger fed from handshakes, and the stash ceiling of QuotaChecker: ``test_stash_hit_below_line_partition_quota_charges_the_line_partition``, ``test_stash_hit_at_line_partition_quota_is_written_without_the_bit``, ``test_stash_hit_on_a_stashed_line_changes_no_counter``, ``test_stash_miss_over_its_own_quota_is_written_around``, ``test_lowered_stash_quota_keeps_bits_until_core_reads_make_room``, ``test_ledger_invalidation_returns_stash_occupancy``, ``test_ledger_refuses_a_victim_choice_by_rrpv``, ``test_ledger_follows_the_victim_rules_at_the_capacity_quota``, ``test_model_feeds_the_ledger_from_handshakes``, ``test_stash_ceiling_follows_a_lowered_stash_quota``
+     - 14
+     - A stash hit is checked against the stash quota of the line's partition and charges that partition, below and at that quota, a hit on a stashed line changes no counter, a stash miss over its own quota is written around, a lowered stash quota keeps its bits until core read hits make room, invalidation returns stash occupancy, the ledger's victim rules and its limit, the ledger fed from handshakes, and the stash ceiling of QuotaChecker: ``test_stash_hit_below_line_partition_quota_charges_the_line_partition``, ``test_stash_hit_at_line_partition_quota_is_written_without_the_bit``, ``test_stash_hit_on_a_stashed_line_changes_no_counter``, ``test_stash_miss_over_its_own_quota_is_written_around``, ``test_lowered_stash_quota_keeps_bits_until_core_reads_make_room``, ``test_ledger_invalidation_returns_stash_occupancy``, ``test_ledger_refuses_a_victim_choice_by_rrpv``, ``test_ledger_follows_the_victim_rules_at_the_capacity_quota``, ``test_model_feeds_the_ledger_from_handshakes``, ``test_stash_ceiling_follows_a_lowered_stash_quota``, and the ledger under traffic: a single candidate is replaced whatever its RRPV, a way power-down drops its lines, a stash in flight across a stash quota write forks the states and a counter read keeps those that agree, a request that ended before a write saw the old entry only: ``test_ledger_takes_the_only_candidate_whatever_its_rrpv``, ``test_ledger_power_down_drops_the_lines_of_the_way``, ``test_ledger_branches_fork_on_a_stash_quota_written_in_flight``, ``test_ledger_branches_keep_the_states_a_counter_read_allows``
    * - memory ports
      - 1
      - The memory-port checker refuses a write to a line with a read outstanding, a line of another slice and an address that is not line-aligned: ``test_memory_port_rules``
@@ -1324,6 +1338,12 @@ All-feature random test
 In each phase the memories get new latencies and the ports and memories random backpressure on every channel, two lines of each slice answer reads with SLVERR or DECERR and two answer writes with an error, and the scrubber runs in every other phase. One phase fills the MSHR table of a slice with 96 read misses at a memory latency of 300 cycles, followed by a failing fill with a dozen requests joined to it and one more request sent as the fill returns. Another fills the write-back buffer and the write tracking with dirty evictions while the memory holds W for 400 cycles and then answers B after 300. Meanwhile a controller works the registers every 50 to 250 cycles, taking these events in random order: a clean or clean-and-invalidate (every operation and scope in turn) followed by the scope check and an occupancy sample, a way-mask or quota change of a traffic partition, a way power-down or power-up, an occupancy sample, a regulator window that checks BURST + RATE x (T / 256 + 1) + 16 against MON_MISSES, and an INTERNAL_SHARE change. The middle phase ends with a reset at a random point of its traffic instead.
 
 After each phase the test waits for every response and the power change, clears the memory errors and checks the quotas and the probe count. It then runs an invalidate with nothing in flight, by range, partition or all in turn, after which the model takes the memories' content for the lines of the scope, the next clean of the rotation (with nothing in flight every line of its scope must then be in memory), the next way power change, and two ECC steps. ECC flips are armed only with the traffic stopped, because a flip goes into the next write of the slice, which under traffic could be any line. Each step writes a fresh line that takes the flip and checks the outcome: a corrected data error, a double-bit data error read, used by an atomic, partly written and then healed, a corrected tag error, a double-bit tag error in another way (SLVERR until the way is invalidated, line lost), a double-bit data error cleaned out of the cache (memory keeps the old granule), a single-bit error that the scrubber finds, and last a double-bit tag error in a pending way (repaired, every request OKAY, the line still there). The error log is emptied before and after each step. A step whose flip was not taken is counted and run again, three misses in a row fail the test, and the run must have checked each of the ten outcomes at least once (at both sizes); the counts of each run go to ``steps_seed<N>.json`` in its build folder. The run ends with the quota and probe checks, a clean-and-invalidate of all lines, the memory compare and every occupancy counter at 0.
+
+The ledger case (``test_all_features_ledger_layout``, seed 14, table ``layout_ledger``) runs the same test with the ledger traffic of Partition accounting as one more stream of every phase, 150 requests in each. Its controller also takes six table writes of partitions 6 to 9 in every round of its events, each followed by the counter read against the ledger, and the ledger's counters are compared once more at the final quiet point. Its maintenance commands under traffic and its way power changes wait for the ledger's requests and hold them until they complete, as described there, and the reset of the second phase restarts the ledger. The pool, the failing fill, the regulator window and the ECC steps keep out of the ledger's sets, and the test checks that the storms do. To add less than a minute of CPU to ``make test``, the case runs 400 operations in two phases, the second cut short by the reset, checks the quotas and the probe count at the end only, and runs its quiet invalidate and quiet clean by range only. The other cases draw the same random numbers as before, because their pool and their random sets then have nothing to avoid.
+
+Both ledger tests passed on the current RTL, run with ``KN_COVERAGE=1`` as ``make test`` runs them, with three pytest workers beside other work on the machine, together with the other random and all-feature tests and ``test_stash_hit_quota_of_line_partition``, which all passed too. ``test_random_ledger_layout`` took 12,154 cycles and 17.9 CPU seconds, with 240 ledger requests, 18 table writes under traffic, 20 counter reads and 6 requests that forked the ledger. ``test_all_features_ledger_layout[14]`` took 26,845 cycles and 31.9 CPU seconds, with 214 ledger requests, 6 table writes under traffic, 7 counter reads and 4 forking requests. Both runs include stash hits on lines of other partitions that set the stash bit and that found the owner at its stash quota, stash misses written around at their own stash quota, core read hits clearing stash bits, and misses served without allocation. The all-feature run also drops ledger lines by way power-downs. The two tests add 49.8 CPU seconds (52.3 and 54.8 in two other runs of the same two tests) to the 376 of the other random and all-feature tests in the same run: 24.6 (``test_random_hot_lines_layout``), 116.1 (``test_random_long_layout``), 61.9, 73.5 and 65.2 (``test_all_features_layout[11]`` to ``[13]``) and 35.0 (``test_all_features_full_table_layout``). Those tests ran the same number of cycles as on the testbench before the ledger traffic (48,321, 58,355, 47,791 and 27,816 for seeds 11, 12, 13 and 21, 14,075 and 54,666 for the two random tests).
+
+We checked that the counter reads can fail, in a copy of the testbench only. A ledger that checks the stash quota of the stashing partition on a stash hit, instead of the line's partition, fails ``test_random_ledger_layout`` at a counter read (slice 0, partition 9 read stash occupancy 2 where that ledger allows 1) and fails ``test_stash_hit_quota_of_line_partition``. A ledger that decides every request with the entry current at its response, without forking, fails ``test_all_features_ledger_layout[14]`` (slice 1, partition 6 read occupancy 3 where that ledger allows 2), so the design did decide a request in flight across a table write with the older entry, which the interface allows.
 
 Size of the full-size run
 -------------------------

@@ -2,7 +2,7 @@
 
 from .axi import AtomicOp, Burst, Hint, Resp, User, expand, port_error, split_lines, user
 from .config import FULL, LAYOUT, SMALL, KnConfig
-from .ledger import LedgerLimit, Outcome, PartitionLedger
+from .ledger import LedgerBranches, LedgerLimit, LedgerRequest, Outcome, PartitionLedger
 from .llc import LlcModel, initial_line
 from .memport import MemoryPortChecker
 from .quota import QuotaChecker
@@ -15,7 +15,9 @@ __all__ = [
     "Hint",
     "KnConfig",
     "LAYOUT",
+    "LedgerBranches",
     "LedgerLimit",
+    "LedgerRequest",
     "LlcModel",
     "MemoryPortChecker",
     "ModelError",

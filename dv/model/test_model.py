@@ -11,7 +11,9 @@ from model import (
     Burst,
     Hint,
     KnConfig,
+    LedgerBranches,
     LedgerLimit,
+    LedgerRequest,
     LlcModel,
     MemoryPortChecker,
     ModelError,
@@ -1084,6 +1086,82 @@ def test_stash_ceiling_follows_a_lowered_stash_quota():
         q.stash_occupancy(1, PART_B, 2)
     with pytest.raises(ModelError):
         q.stash_occupancy(0, PART_B, 1, occupancy=0)
+
+
+def test_ledger_takes_the_only_candidate_whatever_its_rrpv():
+    ledger = PartitionLedger(SMALL)
+    lines = [addr >> 6 for addr in SMALL.lines_in_set(2, 3, 3)]
+    ledger.read(CORE, lines[0], user(partition=2))
+    ledger.set_partition(1, mask=0x0001)
+    assert ledger.read(CORE, lines[1], user(partition=1)) is Outcome.ALLOCATED
+    assert ledger.owner(lines[0]) is None and ledger.lines[lines[1]].way == 0
+    assert ledger.counters(2, 2)["occupancy"] == 0
+    # Two valid candidates: the choice needs the RRPVs
+    ledger.read(CORE, lines[0], user(partition=2))
+    ledger.set_partition(1, mask=0x0003)
+    with pytest.raises(LedgerLimit):
+        ledger.read(CORE, lines[2], user(partition=1))
+
+
+def test_ledger_power_down_drops_the_lines_of_the_way():
+    ledger, lines = stash_ledger()
+    stash(ledger, lines[1])
+    ledger.power(0xFFFD)
+    assert ledger.owner(lines[1]) is None and ledger.owner(lines[0]) == PART_B
+    assert ledger.counters(1, PART_B)["occupancy"] == 3
+    assert ledger.counters(1, PART_B)["stash_occupancy"] == 0
+    # The next allocation skips the powered-down way
+    assert ledger.read(CORE, lines[4], user(partition=PART_B)) is Outcome.ALLOCATED
+    assert ledger.lines[lines[4]].way == 4
+
+
+def branch_request(line, partition, issued, done, port=IO, stash_hint=True):
+    usr = user(partition=partition, stash=stash_hint)
+    return LedgerRequest(port, line, usr, write=True, full=True, issued=issued, done=done)
+
+
+def test_ledger_branches_fork_on_a_stash_quota_written_in_flight():
+    branches = LedgerBranches(SMALL)
+    lines = [addr >> 6 for addr in SMALL.lines_in_set(1, 7, 3)]
+    branches.write_entry(PART_B, 0, 2, stash=0)
+    for cycle, line in enumerate(lines[:2]):
+        branches.apply(branch_request(line, PART_B, 10 + cycle, 12 + cycle, port=CORE, stash_hint=False))
+    # A stash of A onto B's line is in flight while B's stash quota is raised to 1
+    branches.write_entry(PART_B, 20, 22, stash=1)
+    branches.apply(branch_request(lines[0], PART_A, 18, 30))
+    assert len(branches.states) == 2 and branches.forks == 1
+    # Decided after the write's end: the new quota only
+    branches.apply(branch_request(lines[1], PART_A, 23, 40))
+    counts = sorted(state.counters(1, PART_B)["stash_occupancy"] for state in branches.states)
+    assert counts == [1, 1]
+    assert branches.check(1, PART_B, {"occupancy": 2, "stash_occupancy": 1, "hits": 0, "misses": 2})
+    assert len(branches.states) == 2, "the counters cannot tell which line holds the bit"
+    branches.apply(branch_request(lines[0], PART_B, 41, 45, port=CORE, stash_hint=False))
+    branches.apply(LedgerRequest(CORE, lines[0], user(partition=PART_B), write=False, issued=46, done=50))
+    branches.apply(LedgerRequest(CORE, lines[1], user(partition=PART_B), write=False, issued=51, done=55))
+    assert len(branches.states) == 1, "the states meet again once both bits are cleared"
+    with pytest.raises(ModelError):
+        branches.check(1, PART_B, {"occupancy": 2, "stash_occupancy": 1, "hits": 3, "misses": 2})
+
+
+def test_ledger_branches_keep_the_states_a_counter_read_allows():
+    branches = LedgerBranches(SMALL)
+    held = SMALL.lines_in_set(1, 7, 1)[0] >> 6
+    fresh = SMALL.lines_in_set(1, 8, 1)[0] >> 6
+    branches.write_entry(PART_A, 0, 2, capacity=1)
+    branches.apply(LedgerRequest(CORE, held, user(partition=PART_A), write=False, issued=5, done=9))
+    # The capacity quota rises to 2 while a miss of A in another set is in flight
+    branches.write_entry(PART_A, 12, 14, capacity=2)
+    branches.apply(LedgerRequest(CORE, fresh, user(partition=PART_A), write=False, issued=10, done=20))
+    assert len(branches.states) == 2
+    branches.check(1, PART_A, {"occupancy": 1, "stash_occupancy": 0, "hits": 0, "misses": 2})
+    assert len(branches.states) == 1 and branches.states[0].owner(fresh) is None
+    # A request that ended before the next write began saw the old entry only
+    branches.write_entry(PART_A, 30, 32, capacity=1)
+    branches.apply(LedgerRequest(CORE, fresh, user(partition=PART_A), write=False, issued=25, done=29))
+    assert len(branches.states) == 1 and branches.states[0].owner(fresh) == PART_A
+    with pytest.raises(ModelError):
+        branches.check(1, PART_A, {"occupancy": 1, "stash_occupancy": 0, "hits": 0, "misses": 3})
 
 
 # Random serializations must all be accepted

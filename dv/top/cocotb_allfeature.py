@@ -12,6 +12,7 @@ from model.config import LINE_SHIFT, PARTITIONS
 from top import coverage
 from top.cocotb_features import arm_ecc, atomic_beat
 from top.env import CoveredQuota, KnTb
+from top.ledger_traffic import LedgerTraffic
 from top.memory import Timing
 from top.ports import burst_beats
 from top.stimulus import FULL, legal_shapes, random_line, random_strobes
@@ -41,7 +42,7 @@ class Pool:
     partition. The partition scopes of maintenance are then exact.
     """
 
-    def __init__(self, cfg, rng, hot_per_slice=24, set_lines=20, sets_per_slice=2):
+    def __init__(self, cfg, rng, hot_per_slice=24, set_lines=20, sets_per_slice=2, avoid=None):
         self.cfg = cfg
         self.home = {}
         self.lines = []
@@ -50,7 +51,7 @@ class Pool:
             found = 0
             addr = base + rng.randrange(1 << 16) * 64
             while found < hot_per_slice:
-                if cfg.slice_of(addr) == slice_index:
+                if cfg.slice_of(addr) == slice_index and not (avoid and avoid(addr)):
                     self._add(addr, rng)
                     found += 1
                 addr += 64 * rng.randrange(8, 40)
@@ -90,7 +91,10 @@ class AllFeatures:
         self.operations = operations
         self.phases = phases
         self.reset_phase = reset_phase
-        self.pool = Pool(self.cfg, self.rng)
+        # The ledger's traffic keeps sets of its own, which no other step reaches
+        case = case or {}
+        self.ledger = LedgerTraffic(tb, case["ledger"], tb.seed) if "ledger" in case else None
+        self.pool = Pool(self.cfg, self.rng, avoid=self.ledger.in_set if self.ledger else None)
         self.exclusive_lines = [lines[index] for lines in self.pool.by_slice.values() for index in range(3)]
         self.fresh_tag = 0x9_0000
         self.stop = False
@@ -108,7 +112,6 @@ class AllFeatures:
         self.power_index = 0
         self.errors_injected = []
         # The case table may narrow the scopes and power changes, to size the run
-        case = case or {}
         every_scope = ["range", "partition", "all"]
         self.traffic_scopes = [self._scope(name) for name in case.get("traffic_scopes", every_scope)]
         self.quiet_scopes = [self._scope(name) for name in case.get("quiet_scopes", every_scope)]
@@ -119,6 +122,27 @@ class AllFeatures:
         self.invariant_phases = case.get("invariant_phases", list(range(phases)))
         self.steps = []
         self.last_mark = 0
+        if self.ledger is not None:
+            self._check_ledger_sets()
+
+    def _check_ledger_sets(self):
+        """The storms of every phase stay out of the ledger's sets."""
+        reached = set()
+        for storm_index in range(self.phases):
+            slice_index = storm_index % self.cfg.num_slices
+            reached |= {(slice_index, self.cfg.set_of(addr)) for addr in self._miss_storm_lines(storm_index)}
+            reached |= {(slice_index, set_index) for set_index in self._eviction_storm_sets(storm_index)}
+        for addr in self.pool.lines:
+            reached.add((self.cfg.slice_of(addr), self.cfg.set_of(addr)))
+        shared = reached & set(self.ledger.sets)
+        assert not shared, f"the ledger's sets {sorted(shared)} are reached by other steps"
+
+    def _any_set(self, slice_index):
+        """A random set of the slice outside the ledger's sets."""
+        set_index = self.rng.randrange(self.cfg.num_sets)
+        while self.ledger is not None and (slice_index, set_index) in self.ledger.sets:
+            set_index = self.rng.randrange(self.cfg.num_sets)
+        return set_index
 
     # Stimulus of one port
 
@@ -299,12 +323,7 @@ class AllFeatures:
         """Many reads of fresh lines of one slice at a long memory latency fill its MSHR table."""
         tb = self.tb
         slice_index = self.storm_index % self.cfg.num_slices
-        lines = []
-        addr = 0x60_0000_0000 + self.storm_index * 0x10_0000
-        while len(lines) < 96:
-            if self.cfg.slice_of(addr) == slice_index:
-                lines.append(addr)
-            addr += 64
+        lines = self._miss_storm_lines(self.storm_index)
         tb.set_memory_timing(read_latency=300)
         attributes = user(partition=STORM_PARTITION, hint=Hint.STREAM)
         pending = [tb.ports[i % self.cfg.num_ports].read_nowait(line, arid=8 + i % 8, user=attributes)
@@ -314,11 +333,25 @@ class AllFeatures:
         await self.failing_fill(slice_index)
         tb.set_memory_timing(read_latency=40)
 
+    def _miss_storm_lines(self, storm_index):
+        slice_index = storm_index % self.cfg.num_slices
+        lines = []
+        addr = 0x60_0000_0000 + storm_index * 0x10_0000
+        while len(lines) < 96:
+            if self.cfg.slice_of(addr) == slice_index:
+                lines.append(addr)
+            addr += 64
+        return lines
+
+    @staticmethod
+    def _eviction_storm_sets(storm_index):
+        return [100 + storm_index * 4 + k for k in range(4)]
+
     async def failing_fill(self, slice_index):
         """A fill that fails with a dozen requests joined to it, and a request as its fill returns."""
         tb = self.tb
         rng = self.rng
-        addr = self.cfg.lines_in_set(slice_index, rng.randrange(self.cfg.num_sets), 1,
+        addr = self.cfg.lines_in_set(slice_index, self._any_set(slice_index), 1,
                                      first_tag=self._fresh())[0]
         tb.inject_read_error(addr, rng.choice([Resp.SLVERR, Resp.DECERR]))
         attributes = user(partition=STORM_PARTITION)
@@ -344,7 +377,7 @@ class AllFeatures:
         """Dirty evictions while the memory holds W fill the write-back buffer and write tracking."""
         tb = self.tb
         slice_index = self.storm_index % self.cfg.num_slices
-        sets = [100 + self.storm_index * 4 + k for k in range(4)]
+        sets = self._eviction_storm_sets(self.storm_index)
         first = []
         second = []
         for set_index in sets:
@@ -410,8 +443,13 @@ class AllFeatures:
         partition = rng.randrange(TRAFFIC_PARTITIONS)
         base = rng.choice(self.pool.lines)
         count = rng.randrange(1, 128)
+        if self.ledger is not None:
+            await self.ledger.pause()
         start = self.tb.now()
         await self.regs.maintenance(op, scope, base=base, lines=count, partition=partition)
+        if self.ledger is not None:
+            self._ledger_maintenance(op, scope, base, count, partition)
+            self.ledger.resume()
         if scope == defs["KN_MAINT_SCOPE_RANGE"]:
             scoped = [addr for addr in self.pool.lines if base <= addr < base + 64 * count]
         elif scope == defs["KN_MAINT_SCOPE_PARTITION"]:
@@ -420,6 +458,26 @@ class AllFeatures:
             scoped = sorted(line << LINE_SHIFT for line in self.tb.model.store.lines)
         self.check_cleaned(scoped, start)
         await self.occupancy_sample()
+
+    def _ledger_maintenance(self, op, scope, base, count, partition):
+        """A command that ran with none of the ledger's traffic in flight."""
+        defs = self.defs
+        branches = self.ledger.branches
+        drop = op in (defs["KN_MAINT_OP_INVALIDATE"], defs["KN_MAINT_OP_CLEAN_INVALIDATE"])
+        if scope == defs["KN_MAINT_SCOPE_PARTITION"]:
+            if drop:
+                branches.invalidate_partition(partition)
+            else:
+                branches.clean_partition(partition)
+            return
+        if scope == defs["KN_MAINT_SCOPE_RANGE"]:
+            lines = [addr >> LINE_SHIFT for addr in self.ledger.lines if base <= addr < base + 64 * count]
+        else:
+            lines = [addr >> LINE_SHIFT for addr in self.ledger.lines]
+        if drop:
+            branches.invalidate(lines)
+        else:
+            branches.clean(lines)
 
     def check_cleaned(self, lines, start):
         """Lines of the scope that nothing wrote since the command started must be in memory."""
@@ -463,9 +521,16 @@ class AllFeatures:
             self.power_busy = False
         mask = self.power_masks[self.power_index % len(self.power_masks)]
         self.power_index += 1
+        if self.ledger is not None:
+            # The ledger cannot tell when the flush reaches a line, so its traffic waits for the change
+            await self.ledger.pause()
         self.tb.dut._log.info(f"cycle {self.tb.now()}: WAY_POWER {mask:#06x}")
         await self.regs.write("WAY_POWER", mask)
         self.power_busy = True
+        if self.ledger is not None:
+            await self.power_settle()
+            self.ledger.branches.power(mask)
+            self.ledger.resume()
 
     async def power_settle(self):
         await self.regs.wait_power(50)
@@ -486,7 +551,7 @@ class AllFeatures:
         attributes = user(partition=part, hint=Hint.STREAM)
         misses = []
         for index in range(48):
-            addr = self.cfg.lines_in_set(slice_index, rng.randrange(self.cfg.num_sets), 1,
+            addr = self.cfg.lines_in_set(slice_index, self._any_set(slice_index), 1,
                                          first_tag=self._fresh())[0]
             misses.append(port.read_nowait(addr, arid=24 + index % 8, user=attributes))
         await self.tb.cycles(rng.randrange(600, 1200))
@@ -511,6 +576,8 @@ class AllFeatures:
                   self.maintenance_under_traffic, self.partition_change]
         if self.power_at_start or phase not in self.power_phases:
             events.remove(self.power_change)
+        if self.ledger is not None:
+            events += [self.ledger_table_write] * self.ledger.case["table_writes_per_round"]
         while not done.is_set():
             rng.shuffle(events)
             for event in events:
@@ -518,6 +585,9 @@ class AllFeatures:
                 if done.is_set():
                     break
                 await event()
+
+    async def ledger_table_write(self):
+        await self.ledger.change_and_check(self.regs)
 
     async def share_change(self):
         await self.regs.write_fields("INTERNAL_SHARE", slots=self.rng.choice(CHOICES["share_slots"]))
@@ -549,6 +619,8 @@ class AllFeatures:
             tb.quota.slice_total(slice_index, [total], powered_ways=bin(regs.way_power).count("1"))
             occupancy[slice_index] = total
         self.mark("occupancy of every partition")
+        if self.ledger is not None:
+            await self.ledger.check(regs, "quiet point")
         if probe:
             await self.probe_lines(occupancy)
             self.mark("probes")
@@ -609,6 +681,8 @@ class AllFeatures:
         else:
             lines = sorted(set(model.installs) | set(model.store.lines))
         model.invalidated(tb.memory_line, lines)
+        if self.ledger is not None:
+            self._ledger_maintenance(defs["KN_MAINT_OP_INVALIDATE"], scope, base, count, partition)
         for slice_index in range(self.cfg.num_slices):
             parts = range(PARTITIONS) if scope == defs["KN_MAINT_SCOPE_ALL"] else (
                 [partition] if scope == defs["KN_MAINT_SCOPE_PARTITION"] else [])
@@ -621,7 +695,7 @@ class AllFeatures:
     # ECC with the traffic stopped: the flip lands on the next write of the slice
 
     def _ecc_line(self, slice_index):
-        return self.cfg.lines_in_set(slice_index, self.rng.randrange(self.cfg.num_sets), 1,
+        return self.cfg.lines_in_set(slice_index, self._any_set(slice_index), 1,
                                      first_tag=self._fresh())[0]
 
     async def _flip_into(self, slice_index, addr, tag=False, double=False, granule=0,
@@ -821,6 +895,8 @@ class AllFeatures:
         await tb.reset()
         await tb.wait_init()
         tb.quota = CoveredQuota(self.cfg, tb.model)
+        if self.ledger is not None:
+            self.ledger.reset()
         self.power_busy = False
         self.stop = False
         for state in self.pair_ids.values():
@@ -844,7 +920,11 @@ class AllFeatures:
         if index % 2:
             await self.regs.write_fields("SCRUB_CTRL", enable=1, interval=rng.choice(CHOICES["scrub_intervals"]))
         count = self.operations // (self.phases * self.cfg.num_ports)
+        if self.ledger is not None:
+            await self.ledger.setup(self.regs)
         traffic = [cocotb.start_soon(self.port_stream(port, count)) for port in tb.ports]
+        if self.ledger is not None:
+            traffic.append(cocotb.start_soon(self.ledger.run(self.ledger.case["requests_per_phase"])))
         if index == self.reset_phase:
             await self.reset_in_traffic(traffic)
             return
@@ -881,6 +961,8 @@ class AllFeatures:
         record = {"cycles": tb.now(), "steps": self.steps, "waits": tb.regs.completed,
                   "ecc_outcomes_checked": self.ecc_checked,
                   "ecc_flips_not_applied": [list(item) for item in self.ecc_missed]}
+        if self.ledger is not None:
+            record["ledger"] = self.ledger.summary()
         (tb.build_dir / f"steps_seed{tb.seed}.json").write_text(json.dumps(record, indent=1) + "\n")
 
     async def run(self):

@@ -5,6 +5,7 @@ import cocotb
 import kn_cases
 from model import Burst, Hint, user
 from top.env import KnTb
+from top.ledger_traffic import LedgerTraffic
 from top.memory import Timing
 from top.ports import burst_beats
 from top.stimulus import BASE, legal_shapes, random_strobes
@@ -95,4 +96,36 @@ async def random_long(dut):
         backpressure(tb, rng.choice(case["backpressure"]))
         await random_traffic(tb, case["bursts_per_phase"], lines, in_flight=case["in_flight"])
     backpressure(tb, 0.0)
+    await tb.finish()
+
+
+@cocotb.test()
+async def random_ledger(dut):
+    """Random bursts to hot lines beside the ledger's traffic, whose partition entries change under it.
+
+    Every 50 to 250 cycles one entry of the ledger's partitions is rewritten
+    and the counters of those partitions are read once their traffic is out
+    of flight. Each backpressure level ends with every request answered and
+    the counters read again.
+    """
+    tb = KnTb(dut, timing=Timing(read_latency=30, write_latency=30))
+    await tb.start()
+    case = CASES["ledger"]
+    rng = tb.rng
+    ledger = LedgerTraffic(tb, case, tb.seed)
+    lines = [addr for addr in hot_lines(tb.cfg, case["hot_lines"], rng) if not ledger.in_set(addr)]
+    await ledger.setup(tb.regs)
+    for level in case["backpressure"]:
+        backpressure(tb, level)
+        stream = cocotb.start_soon(ledger.run(case["requests_per_level"]))
+        traffic = cocotb.start_soon(random_traffic(tb, case["bursts_per_level"], lines))
+        while not stream.done():
+            await tb.cycles(rng.randrange(50, 250))
+            await ledger.change_and_check(tb.regs)
+        await stream
+        await traffic
+        await tb.drain()
+        await ledger.check(tb.regs, f"quiet point after backpressure {level}")
+    backpressure(tb, 0.0)
+    tb.checks["ledger"] = ledger.summary()
     await tb.finish()

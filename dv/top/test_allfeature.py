@@ -9,6 +9,7 @@ pytestmark = pytest.mark.top
 
 CASES = kn_cases.load("top_allfeature")
 LAYOUT = CASES["layout"]
+LEDGER = CASES["layout_ledger"]
 FULL = CASES["full"]
 
 @pytest.mark.parametrize("seed", LAYOUT["seeds"])
@@ -16,6 +17,14 @@ def test_all_features_layout(seed, monkeypatch):
     monkeypatch.setenv("KN_TB_OPERATIONS", str(LAYOUT["operations"]))
     monkeypatch.setenv("KN_TB_PHASES", str(LAYOUT["phases"]))
     monkeypatch.setenv("KN_TB_CASE", "layout")
+    run_top("cocotb_allfeature", "all_features", "layout", seed=seed)
+
+
+@pytest.mark.parametrize("seed", LEDGER["seeds"])
+def test_all_features_ledger_layout(seed, monkeypatch):
+    monkeypatch.setenv("KN_TB_OPERATIONS", str(LEDGER["operations"]))
+    monkeypatch.setenv("KN_TB_PHASES", str(LEDGER["phases"]))
+    monkeypatch.setenv("KN_TB_CASE", "layout_ledger")
     run_top("cocotb_allfeature", "all_features", "layout", seed=seed)
 
 

@@ -21,3 +21,7 @@ def test_random_hot_lines_layout():
 
 def test_random_long_layout():
     run_top("cocotb_random", "random_long", "layout", seed=CASES["long"]["layout_seed"])
+
+
+def test_random_ledger_layout():
+    run_top("cocotb_random", "random_ledger", "layout", seed=CASES["ledger"]["layout_seed"])
