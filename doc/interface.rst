@@ -513,7 +513,7 @@ A miss of partition p that may allocate picks its victim among the candidates, w
 * Below its quota, p allocates in any candidate.
 * At its quota, p may only replace one of its own lines among the candidates. If it has none there but owns lines in other powered, not pending ways of the set, it evicts one of those and the miss is served without allocation.
 * Above its quota, which happens after the quota is lowered, p evicts one of its own lines in the set (a way outside its mask first) and the miss is served without allocation.
-* With no candidate and no own line to evict, the miss is served without allocation.
+* Below its quota with no candidate, p evicts nothing and the miss is served without allocation. At or above its quota, p evicts only as in the two cases above, and with no own line to evict the miss is likewise served without allocation.
 
 The own line evicted in the second and third case is the lowest own way outside p's mask, or the lowest own way inside it when there is none outside, whatever the RRPVs. A write or atomic in these cases evicts only a clean own line, because its own write to memory already takes the one memory write that an operation may start. When every such own line is dirty, it evicts nothing.
 

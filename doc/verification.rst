@@ -72,7 +72,7 @@ The budget is counted from the write that starts the work and is twice the time 
 
 For example, a clean of all lines at the layout size with INTERNAL_SHARE 4, no scrubber and memory latencies of 40 cycles gets 2 x (4,096 x 4 + 2 x 40 + 600) + 200 = 34,328 cycles. The ``cocotb_allfeature`` run logs every command and power change with the cycles it took against its budget (``build/all_features/steps_seed<seed>.json``). With a budget of 100 cycles, in a copy of the testbench only, ``test_maint_walk_internal_share`` and ``test_power_down_under_traffic`` fail at the first STATUS read after the budget ran out (see Status).
 
-At the end the test waits until every request is answered, starts a clean of all lines through MAINT_CMD, waits for it, and compares every line that the memories hold with the model. Bytes of granules with an uncorrectable error are left out, as the specification says. A memory line that no request wrote must still hold its pattern. The clean reads STATUS every 256 cycles through the same budgeted wait. ``KN_TB_FINAL_CLEAN=touched`` cleans by range only the lines that the model saw a request touch, when those ranges cost less than the walk of all ways. It is meant for quick local runs, because a fault that leaves a line under a wrong address is seen only after a clean of all lines, so CI and ``make test-full`` keep the clean of all lines. ``KN_TB_CLEAN_ALL=0`` leaves the clean and the compare out for builds without maintenance commands. The test then logs that the compare did not run and records ``not run`` in ``build/<test>/checks.json``.
+At the end the test waits until every request is answered, starts a clean of all lines through MAINT_CMD, waits for it, and compares every line that the memories hold with the model. Bytes of granules with an uncorrectable error are left out, as the specification says. A memory line that no request wrote must still hold its pattern. The clean reads STATUS every 256 cycles through the same budgeted wait. ``KN_TB_FINAL_CLEAN=touched`` cleans by range only the lines that the model saw a request touch, when those ranges cost less than the walk of all ways. It is meant for quick local runs, because a fault that leaves a line under a wrong address is seen only after a clean of all lines, so CI and ``make test-full`` keep the clean of all lines. ``KN_TB_CLEAN_ALL=0`` leaves the clean and the compare out for builds without maintenance commands. The test then logs that the compare did not run and records ``not run`` in ``build/<test>/checks_seed<seed>.json``.
 
 Test inputs
 -----------
@@ -217,7 +217,7 @@ Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to th
 
 The random and all-feature tests follow the ledger under traffic with ``LedgerTraffic``. Partitions 6 to 9, which no other request of these tests carries, get way masks, capacity quotas and stash quotas drawn from their case table, and their requests go to ten sets of every slice that no other step of the test reaches, two lines per set. Core and I/O reads, core writes, I/O writes, stashes and 64-bit atomic adds, full and partial, with every hint and any of the four partitions, run from every port, up to four at a time. A stash of one partition therefore often lands on a line that another partition owns. Two requests in flight together never share a set, nor the counters of a partition in a slice (their own partition and every partition that owns a line of their set), so the order in which a slice applies them changes no counter, and each is applied to the ledger when its response arrives. With two lines per set a miss never chooses among valid candidates by RRPV. A miss that fetches keeps its line pending until the fill is written, a little after its response, and a pending way is no victim candidate. *Knighton-LLC interface* does not say how long that takes, so the next request to a set waits 64 cycles after the last response in it.
 
-The entries of these partitions are rewritten under traffic. A request in flight while its entry is written may be decided with the old or the new one (*Knighton-LLC interface*, sections "Partition table" and "Stashing"). ``LedgerBranches`` therefore applies it once with every entry that was current at some cycle between its AR or AW handshake and its response, for its own partition and for the partition that owns its line, and keeps every state that results, merging equal ones. After each such write, once none of the ledger's requests is in flight, the test reads MON_OCCUPANCY, MON_STASH_OCCUPANCY, MON_HITS and MON_MISSES of the four partitions in every slice, keeps the states that give those values and fails when none does. Only the ledger's own requests change these counters, so the read is exact while the rest of the traffic runs. The same samples go through the capacity and stash ceilings of ``QuotaChecker``. A maintenance command or way power change first waits until none of the ledger's requests is in flight, and those requests then wait until it has completed. The ledger drops or cleans the lines in the command's scope, or drops the lines of the ways powered down. A reset restarts the ledger from the reset entries. Under the key ``ledger`` the random test writes to its ``checks.json``, and the all-feature test to its ``steps_seed<N>.json``, the number of requests, table writes, counter reads and requests that forked the ledger, and how often each victim and stash rule decided an outcome.
+The entries of these partitions are rewritten under traffic. A request in flight while its entry is written may be decided with the old or the new one (*Knighton-LLC interface*, sections "Partition table" and "Stashing"). ``LedgerBranches`` therefore applies it once with every entry that was current at some cycle between its AR or AW handshake and its response, for its own partition and for the partition that owns its line, and keeps every state that results, merging equal ones. After each such write, once none of the ledger's requests is in flight, the test reads MON_OCCUPANCY, MON_STASH_OCCUPANCY, MON_HITS and MON_MISSES of the four partitions in every slice, keeps the states that give those values and fails when none does. Only the ledger's own requests change these counters, so the read is exact while the rest of the traffic runs. The same samples go through the capacity and stash ceilings of ``QuotaChecker``. A maintenance command or way power change first waits until none of the ledger's requests is in flight, and those requests then wait until it has completed. The ledger drops or cleans the lines in the command's scope, or drops the lines of the ways powered down. A reset restarts the ledger from the reset entries. Under the key ``ledger`` the random test writes to its ``checks_seed<seed>.json``, and the all-feature test to its ``steps_seed<N>.json``, the number of requests, table writes, counter reads and requests that forked the ledger, and how often each victim and stash rule decided an outcome.
 
 Tests
 =====
@@ -1413,7 +1413,7 @@ The table failed at the layout size on seed 21 on the RTL of the merge that adde
 Cover points
 ============
 
-The cover points are cocotb-coverage points sampled in every top-level test. Each test writes its database to ``build/<test>/coverage_<test>_seed<seed>.yml`` and its percentages to ``build/<test>/checks.json``. ``python3 dv/top/cover_report.py <folder or files>`` merges every ``coverage_*.yml`` it finds, prints each cover point with the hits of every bin, and exits with 1 when any bin has no hit (2 when it finds no database). ``--out merged.yml`` also writes the merged counts. The port and slice bins follow the build that ran, so a layout run is not charged for ports it does not have.
+The cover points are cocotb-coverage points sampled in every top-level test. Each test writes its database to ``build/<test>/coverage_<test>_seed<seed>.yml`` and its percentages to ``build/<test>/checks_seed<seed>.json``. ``python3 dv/top/cover_report.py <folder or files>`` merges every ``coverage_*.yml`` it finds, prints each cover point with the hits of every bin, and exits with 1 when any bin has no hit (2 when it finds no database). ``--out merged.yml`` also writes the merged counts. The port and slice bins follow the build that ran, so a layout run is not charged for ports it does not have.
 
 The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
@@ -1681,9 +1681,9 @@ The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation`
 
 The miss streams first fill the slice with resident lines (clean or dirty) and then read new lines with the retain hint, which inserts them at RRPV 0, so every victim of the stream is a resident line.
 
-The two in-flight tests count at the memory port of slice 0. A memory read is in flight from its AR handshake to its R handshake, and 64 is also the most that a memory port may have (*Knighton-LLC interface*, section "Memory ports"), so ``test_misses_in_flight`` requires exactly 64. It also records in ``build/misses_in_flight/checks.json`` how many cycles had 64 reads out between the first such cycle and the last memory read (1,349 of 1,633, 62.75 on average). ``test_dirty_evictions_in_flight`` fills the sets with dirty lines at RRPV 2, so every miss evicts one of them, and an eviction is in flight from the miss until the B of its write-back. While W is held the slice presents only one write-back on AW and keeps the others in its write-back buffer, so the count of evictions started is the larger of the misses answered and the write-back AWs accepted. That phase measured 32 evictions with only one memory write visible at the port, and the B phase 64 memory writes in flight. The test samples the ``write_back_buffer_full`` cover bin when the W phase reaches 32, because the port observer cannot see that buffer fill with evictions.
+The two in-flight tests count at the memory port of slice 0. A memory read is in flight from its AR handshake to its R handshake, and 64 is also the most that a memory port may have (*Knighton-LLC interface*, section "Memory ports"), so ``test_misses_in_flight`` requires exactly 64. It also records in ``build/misses_in_flight/checks_seed<seed>.json`` how many cycles had 64 reads out between the first such cycle and the last memory read (1,349 of 1,633, 62.75 on average). ``test_dirty_evictions_in_flight`` fills the sets with dirty lines at RRPV 2, so every miss evicts one of them, and an eviction is in flight from the miss until the B of its write-back. While W is held the slice presents only one write-back on AW and keeps the others in its write-back buffer, so the count of evictions started is the larger of the misses answered and the write-back AWs accepted. That phase measured 32 evictions with only one memory write visible at the port, and the B phase 64 memory writes in flight. The test samples the ``write_back_buffer_full`` cover bin when the W phase reaches 32, because the port observer cannot see that buffer fill with evictions.
 
-MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the ten tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset, and ``test_replay_backstop_slow_memory`` that it counts the retries of a request held longer than the backstop, so a count that never moves is not mistaken for a pass. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
+MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the ten tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks_seed<seed>.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset, and ``test_replay_backstop_slow_memory`` that it counts the retries of a request held longer than the backstop, so a count that never moves is not mistaken for a pass. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
 
 Status
 ======

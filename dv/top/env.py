@@ -524,5 +524,5 @@ class KnTb:
         if self.figures:
             (self.build_dir / "figures.json").write_text(json.dumps(self.figures, indent=2) + "\n")
         self.checks["coverage"] = cover
-        (self.build_dir / "checks.json").write_text(json.dumps(self.checks, indent=2) + "\n")
+        (self.build_dir / f"checks_seed{self.seed}.json").write_text(json.dumps(self.checks, indent=2) + "\n")
         return cover

@@ -126,6 +126,7 @@ Verification
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed once on the current RTL, in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv. Row 19 (kn_tp_array) survived its old test once the T2 error flags were settled in T1, because its line is now reached only by a tag error on a way being rewritten; it names the new test `test_tagpipe[tag_error_corrected_ahead_of_lookup]`, which kills it.
 - The partition ledger follows the random and all-feature tests only on traffic of its own (partitions 6 to 9 on sets that nothing else reaches, `test_random_ledger_layout` and `test_all_features_ledger_layout[14]`). The other seeds keep every line in one home partition and never compare the counters with it. Its traffic waits 64 cycles after a response before the next request to the same set, because *Knighton-LLC interface* does not say how long a fetched line stays pending, and so out of the victim candidates, after its response (*Knighton-LLC verification plan*, "Partition accounting").
+- In the all-feature seeds 11 to 13 the stash quota changes of partitions 0 to 3 are not passed to the quota checker, so the stash occupancy of those partitions is never compared with a ceiling there. Only the ledger's partitions 6 to 9 are checked against every stash quota they had.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs. It checks order only: a burst that is never passed the head is caught by the invariants of the 4-slot task, not by the 2-slot task.
 - `.ci/run` has not been timed on an idle two-core machine, nor on two cores at all since the current RTL and its 408 tests. On the RTL of commit 923dca8, with 390 tests, under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, it passed in 3,774 s (63 min), inside the 100-minute limit. On the last commit of the current code, tests and scripts (1499db1) it passed in 19 minutes on all eight cores of the loaded machine (408 tests in 716 s with 407 passes and the one strict expected failure), with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.4% of lines and 96.8% of branches covered and every one of the 318 cover bins hit.
 
