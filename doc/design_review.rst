@@ -108,7 +108,7 @@ First review
      - lost data or forbidden stall
      - Each slice has a response FIFO of eight lines and eight acknowledgements, reserved in T4, bypassed when empty, and a full FIFO is a replay cause.
      - fixed
-     - ``test_two_slices_one_port`` (layout size); ``test_two_slices_one_port_full`` (full size, ``make test-full``, passed on the RTL before the replay pick's age limit)
+     - ``test_two_slices_one_port`` (layout size); ``test_two_slices_one_port_full`` (full size, ``make test-full``, passed on the current RTL as *Knighton-LLC verification plan*, section "Sizes", records)
    * - 16
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
      - build infeasible
@@ -605,6 +605,23 @@ Timing of the way power-down path
 
 After its nets between units were buffered, the layout-size ``kn_top`` had one path between slice-0 units that missed 2.35 ns, from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe`` (-143.0 ps, ``make synth-buffered SIZE=layout``). We traced it at the slow corner with ``report_checks`` in OpenROAD on that netlist (the ``make synth UNIT=kn_top SIZE=layout`` netlist of the RTL before the replay pick's age limit), with the same libraries, constraints and ``repair_design`` as ``make synth-buffered``. The netlist of the RTL just before the fix gives the same -143.0 ps from ``pwr_down_q[2]``. The fix below is in the RTL, and the figures after it were measured on the RTL with and without it.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 26 10 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - state
+     - covering test or run
+   * - 1
+     - With its nets between units buffered, the layout-size ``kn_top`` misses 2.35 ns by 143.0 ps from the way power-down register of ``kn_maint`` to ``prep_t3_q[0]`` of ``kn_tagpipe``. The way-off vector was formed in the cycle and blanked the T2 uncorrectable flags, which go to the repair lookup of ``kn_mshr`` and come back into the T2 rebuild and the walk-scope compare. The T5 forward flag ``fwd5_t2_q`` reaches the same endpoint at -76.1 ps, so a fix of the power-down register alone would not do.
+     - timing failure
+     - The way-off vector is a register of ``kn_tp_array`` (``way_off_q``), the tag RAMs take the power-down mask one cycle after ``kn_maint``, and the T2 error flags are settled in T1, leaving only the T4 forward in T2 with a flag of its own.
+     - fixed; the full-size ``make synth`` has not been run on the current RTL
+     - ``make synth UNIT=kn_top SIZE=layout`` with its ``make synth-buffered SIZE=layout`` on the current RTL, where every path between slice-0 units meets after buffering, those from ``kn_maint`` by 1,321.7 ps (README, "Known issues"); ``make synth UNIT=kn_tagpipe SIZE=layout`` and ``make synth UNIT=kn_tp_array SIZE=layout`` (table below); ``kn_tp_array_chk.a_way_off_register``, ``a_tag_gating_delayed`` and ``a_no_write_to_gated_way``; ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port``, ``test_power_down_dirty_way``, ``test_tagpipe[way_power_cycle_under_traffic]`` and ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``
+
 The path runs through two units and back within T2. The uncorrectable flags of the sixteen ways go from ``kn_tp_array`` to the repair lookup of ``kn_mshr``, whose repair record comes back into the T2 rebuild of ``kn_tagpipe`` and from there into the walk-scope compare of ``kn_tp_prep``. Bit 0 of ``kn_tp_prep_t`` is ``maint_in_scope``, which takes the entry of the operation's own way and compares it with the range of the walk command. The flag of a way was cleared for an off way, and the way-off vector was formed in the cycle, as the OR of ``pwr_down_q`` of ``kn_maint`` with the walk and cold registers of ``kn_tp_array``. The table follows the worst bit, ``pwr_down_q[2]``, through the units. Arrivals are in ps from the clock edge.
 
 .. list-table::
@@ -775,7 +792,7 @@ After its nets between units are buffered (``make synth-buffered``), ``kn_top`` 
      - timing failure
      - A burst held in the ROB starts from registered candidates: the round-robin pick of the cycle before, the successor that the last finish registered, and the head whose first line arrived in the cycle before. The successor counts as the head through its register for one cycle, and its head bit is set from that register. A new burst may link to a tail that finishes in the same cycle and then becomes the registered successor, so the finish no longer reaches the tail compare. The bypass, and with it the unloaded read-hit latency, is unchanged.
      - fixed
-     - ``make synth UNIT=kn_dist_port SIZE=layout`` and ``UNIT=kn_dist_port_io`` (figures below); the ``dist`` proof of ``make formal`` with the invariants of the candidates; ``test_dist_stream``, ``test_dist_stream_two_ports`` and ``test_dist_latency``; ``test_read_hits``, ``test_hit_mix_strobed``, ``test_hit_latency`` and ``test_bursts``. ``make synth-buffered`` was not run on the changed RTL.
+     - ``make synth UNIT=kn_dist_port SIZE=layout`` and ``UNIT=kn_dist_port_io`` (figures below); the ``dist`` proof of ``make formal`` with the invariants of the candidates; ``test_dist_stream``, ``test_dist_stream_two_ports`` and ``test_dist_latency``; ``test_read_hits``, ``test_hit_mix_strobed``, ``test_hit_latency`` and ``test_bursts``; ``make synth UNIT=kn_top SIZE=layout`` with its ``make synth-buffered SIZE=layout`` on the current RTL, where every path meets after buffering and the worst (247.7 ps) runs inside ``kn_rob`` from ``chain_slot_q`` to ``pick_slot_q`` (README, "Known issues"). The full-size ``make synth-buffered`` has not been run on the changed RTL.
 
 In the buffered unit netlist the path arrived at 1,984 ps. It spent about 980 ps from ``burst_q`` through the decoder of the incomplete burst and the arbiter (the priority search and the encoder of the grant), about 750 ps in the fan-out of the start and finish slots and the 128-way select of the link field, and the rest in the decoder of the successor and the head-bit logic. Each of those nets reaches every slot, so buffering stretched the path from 35 to 48 cells in the unit netlist, and in ``kn_top`` to 60 and 63. After the change the arbiter ends at the pick register and the link read at the successor register, and the start takes only registered candidates. The head bits now take only the start slot, the successor register and the tail compare of a new burst. The table gives the figures of the two port blocks, before the change (the RTL of the last results) and after it.
 

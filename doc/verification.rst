@@ -229,17 +229,17 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - run by
    * - reference model self-tests
      - ``dv/model``
-     - 135
+     - 145
      - no simulator
      - ``make test`` (CI)
    * - unit tests
      - ``dv/unit``
-     - 172
+     - 176
      - the unit sizes listed below
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 86
+     - 87
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -259,6 +259,58 @@ Sizes
 -----
 
 The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 request ports (1 core port), 2 slices and 256 sets per slice, and it is what CI runs (``make test`` and ``make coverage``). The full build has 10 request ports (8 core ports), 16 slices and 2,048 sets per slice. Tests marked ``full`` run on it with ``make test-full``, one at a time and outside CI, because its Verilator model alone takes longer to build than the CI budget allows. A full-size test runs the cocotb test of the layout test with the same name and keeps its results in ``build/<test>_full/``.
+
+``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 87 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - file
+     - layout size, ``make test``
+     - full size, ``make test-full``
+   * - ``test_allfeature.py``
+     - ``test_all_features_layout[11]``, ``test_all_features_layout[12]``, ``test_all_features_layout[13]``, ``test_all_features_full_table_layout``
+     - ``test_all_features_full``
+   * - ``test_bursts.py``
+     - ``test_bursts[bursts_every_shape]``, ``test_bursts[bursts_strobes]``, ``test_bursts[bursts_same_id_across_slices]``, ``test_bursts[bursts_wrap_split_behind_read]``, ``test_bursts[bursts_port_errors]``
+     - ``test_bursts_same_id_across_slices_full``
+   * - ``test_corner.py``
+     - ``test_read_miss_of_dirty_victim_in_writeback``, ``test_rmw_then_evict``, ``test_read_of_evicted_line_during_w``, ``test_partial_writearound_read``, ``test_fill_error_full_secondaries``, ``test_write_miss_fill_error``, ``test_two_slices_one_port``, ``test_write_back_buffer_full``, ``test_replay_backstop_slow_memory``
+     - ``test_two_slices_one_port_full``
+   * - ``test_ecc_pending.py``
+     - ``test_tag_double_pending_then_read``
+     - none
+   * - ``test_ecc_repair.py``
+     - ``test_tag_double_several_pending_ways``
+     - none
+   * - ``test_errors.py``
+     - ``test_errors[errors_memory_read]``, ``test_errors[errors_memory_write]``, ``test_errors[errors_reset_mid_traffic]``, ``test_errors[errors_reset_during_init]``, ``test_errors_memory_read_logged``, ``test_errors_memory_write_logged``
+     - none
+   * - ``test_exclusive.py``
+     - ``test_exclusive_read_sets_monitor``, ``test_exclusive_read_failed_fill_sets_no_monitor``, ``test_exclusive_cleared_by_performed_access``, ``test_exclusive_failed_write_clears_nothing``, ``test_exclusive_tag_rejected_write_clears_nothing``, ``test_exclusive_write_merged_into_failed_fill_clears_nothing``, ``test_exclusive_least_recently_set_replaced``, ``test_exclusive_pair_in_two_slices``, ``test_power_way_down_up_every_port``
+     - none
+   * - ``test_features.py``
+     - ``test_exclusive_pairs``, ``test_exclusive_race``, ``test_atomics_every_operation``, ``test_atomics_racing_adds``, ``test_atomics_malformed``, ``test_atomics_and_exclusives_racing_range_flush``, ``test_stash_allocation_and_quota``, ``test_stash_to_pending_miss_with_secondaries``, ``test_partition_quota_and_counters``, ``test_quota_back_to_back``, ``test_quota_shrink_mask_move``, ``test_partition_mask_shrunk_under_traffic``, ``test_regulator_isolation``, ``test_partition_isolation``, ``test_partial_write_uncorrectable``, ``test_evicted_uncorrectable_granule``, ``test_tag_double_pending``, ``test_tag_single_hit_way_during_fill``, ``test_ecc_scrubber_corrects``, ``test_clean_with_backpressure``, ``test_maint_invalidate_drops_dirty_lines``, ``test_maint_under_traffic``, ``test_maint_walk_internal_share``, ``test_power_down_under_traffic``, ``test_atomics_reserved_opcodes``, ``test_regulator_throttles_beside_hits``
+     - none
+   * - ``test_perf.py``
+     - ``test_read_hits``, ``test_hit_mix_strobed``, ``test_full_line_write_stream``, ``test_miss_stream_clean``, ``test_miss_stream_clean_with_hits``, ``test_miss_stream_dirty``, ``test_hit_latency``, ``test_dirty_evictions_in_flight``, ``test_misses_in_flight``
+     - ``test_read_hits_full``, ``test_hit_mix_strobed_full``, ``test_miss_stream_clean_full``, ``test_miss_stream_dirty_full``, ``test_hit_latency_full``
+   * - ``test_random.py``
+     - ``test_random_hot_lines_layout``, ``test_random_long_layout``
+     - ``test_random_hot_lines_full``
+   * - ``test_review3.py``
+     - ``test_power_down_dirty_way``, ``test_fill_errors_mshr_full``, ``test_read_hit_behind_locked_bank``, ``test_merge_walk_beside_locked_row``, ``test_exclusive_miss_then_hit_same_id``, ``test_monitor_counts_after_reset``, ``test_exclusive_write_across_retirement``
+     - none
+   * - ``test_smoke.py``
+     - ``test_smoke_every_port_every_slice``, ``test_first_cycle_after_reset``, ``test_smoke_axi_master``, ``test_smoke_registers``, ``test_replay_backstop_after_reset``
+     - ``test_smoke_every_port_every_slice_full``, ``test_first_cycle_after_reset_full``
+   * - ``test_stash.py``
+     - ``test_stash_hit_quota_of_line_partition``
+     - none
+   * - ``test_walk_scope.py``
+     - ``test_invalidate_range_walked_by_way``, ``test_invalidate_partition_beside_other_partition``
+     - none
 
 A build reads the ``kn_cfg_pkg`` of its size (``rtl/kn_cfg_layout.f`` or ``rtl/kn_cfg_full.f``) ahead of the design and gives ``kn_tb_top`` the same four parameters. At the full size Verilator compiles ``kn_slice`` once as a hierarchical block (``--hierarchical`` with ``dv/top/kn_slice_hier.vlt``) and runs the sixteen slices through one library, which keeps the generated C++ at about 126 MB (103 MB for the top with ``kn_dist``, 23 MB for the slice) where a flat build generates every slice on its own (about 350 MB). The price is run time, because every change at a slice input calls into the library: the layout smoke test ran four to six times slower as a hierarchical build than as a flat one.
 
@@ -748,7 +800,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_all_features_full``
      - full
      - the all-feature test at the full size
-     - passed on the RTL before the replay pick's age limit (see Sizes)
+     - see Sizes
 
 Unit tests
 ----------
