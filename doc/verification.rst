@@ -253,7 +253,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 408 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran the 390 tests of its time, with 389 passes and the same expected failure. ``test_dirty_evictions_in_flight``, ``test_misses_in_flight`` and ``test_replay_backstop_slow_memory`` came after both runs and have run on their own (see Performance).
+``make test`` runs ``pytest -m "not full" dv``, which is 408 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. On the current RTL the ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran all 408, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``.
 
 Sizes
 -----
@@ -435,7 +435,7 @@ The same-ID bursts started only when the worker of the all-feature test was free
 Top-level tests
 ---------------
 
-Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 83 layout-size tests of the CI run named under Status passed there. ``test_replay_backstop_slow_memory`` came later and has not run in CI yet.
+Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 87 layout-size tests passed in the ``make coverage`` run named under Status.
 
 .. list-table::
    :header-rows: 1
@@ -572,7 +572,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_replay_backstop_slow_memory``
      - layout
      - twelve reads of one line of slice 1 with a memory read latency of 3,500 cycles, so that three of them wait behind a full secondary list for longer than the replay backstop: MON_REPLAY_BACKSTOP of slice 1 reads at least (3,500 - 100) / (1,024 + 32) = 3 after the reads, that of slice 0 reads 0, and the data is checked by the model
-     - passed, slice 1 read 3 (not yet in a CI run)
+     - passed, slice 1 read 3
    * - ``test_tag_double_pending_then_read``
      - layout
      - a double-bit tag flip, checked as applied, on the pending way of a read miss in every slice, partial writes merged from both ports, every response OKAY, then three reads of the line; in every slice one to four uncorrectable tag events with records of the right slice, set and way, IRQ_STATUS.UNCORR set and no other counter moved
@@ -732,11 +732,11 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_dirty_evictions_in_flight``
      - layout
      - 64 sets of slice 0 filled with dirty lines, then read misses that each evict one of them while memory holds W for 500 cycles, and again while it holds B: at least 32 dirty evictions in flight in both phases, every memory write a full-strobe write-back of a distinct dirty line, one per miss, and MON_REPLAY_BACKSTOP 0 (see Performance)
-     - passed on its own
+     - passed
    * - ``test_misses_in_flight``
      - layout
      - 320 read misses to slice 0 from both ports with a 400-cycle memory: 64 memory reads in flight and never more, the memory's read latency checked as 400 cycles, and MON_REPLAY_BACKSTOP 0 (see Performance)
-     - passed on its own
+     - passed
    * - ``test_read_hits_full``
      - full
      - read hits from the eight core ports into slice 0, one offered per cycle, over 20,000 cycles, against 0.95
@@ -1449,7 +1449,7 @@ The cover points are cocotb-coverage points sampled in every top-level test. Eac
 
 The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
-The result column gives the bins hit in the CI run named under Status, from the databases of its top-level tests merged as ``make coverage`` merges them (``build/coverage/cover_points.yml``), and the fewest hits of any bin of the point. The full-size tests do not run in CI, so they add no hits, and a failing test writes no database. Four bins were hit once: ``write_back_buffer_full`` of ``top.replay.condition`` (by ``test_write_back_buffer_full``), ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case`` (by ``test_regulator_throttles_beside_hits``), and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples once its responses are OKAY, without a check that the flip was applied.
+The result column gives the bins hit and the fewest hits of any bin of the point, with that bin, from the ``make coverage`` run on commit 2b433fa named under Status. The counts are those of ``build/coverage/cover_points.yml``, which sums the databases of the 87 layout-size top-level tests, and ``python3 dv/top/cover_report.py build/coverage/sim`` prints them again bin by bin. The full-size tests are not part of ``make coverage``, so they add no hits, and a failing test writes no database. The run reported exactly the 41 points below and hit all 318 of their bins. Three bins were hit once: ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case``, both by ``test_regulator_throttles_beside_hits``, and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples after it has checked the responses, the applied flip and the logged events. Two were hit twice: ``write_back_buffer_full`` of ``top.replay.condition``, once by ``test_write_back_buffer_full`` and once by ``test_dirty_evictions_in_flight``, and ``unchanged`` of ``top.power.change``, by ``test_all_features_layout[11]`` and ``test_all_features_full_table_layout`` (seed 21).
 
 .. list-table::
    :header-rows: 1
@@ -1462,75 +1462,75 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.request.kind``
      - read, write (2)
      - AR and AW handshakes
-     - 2 of 2 hit, fewest 44,548 (write)
+     - 2 of 2 hit, fewest 45,608 (write)
    * - ``top.request.length``
      - 0, 1, 2, 3, long (5)
      - AR and AW, AxLEN (long is more than four beats)
-     - 5 of 5 hit, fewest 384 (long)
+     - 5 of 5 hit, fewest 389 (long)
    * - ``top.request.size``
      - 0, 1, 2, 3, 4, 5, 6 (7)
      - AR and AW, AxSIZE
-     - 7 of 7 hit, fewest 5,250 (1)
+     - 7 of 7 hit, fewest 5,198 (1)
    * - ``top.request.burst``
      - FIXED, INCR, WRAP (3)
      - AR and AW, AxBURST
-     - 3 of 3 hit, fewest 385 (FIXED)
+     - 3 of 3 hit, fewest 409 (FIXED)
    * - ``top.request.unaligned``
      - False, True (2)
      - AR and AW, start address against AxSIZE
-     - 2 of 2 hit, fewest 7,480 (True)
+     - 2 of 2 hit, fewest 7,511 (True)
    * - ``top.request.line_requests``
      - 0, 1, 2, 3, 4 (5)
      - AR and AW, split by the model's burst rules (0 for a burst answered at the port)
-     - 5 of 5 hit, fewest 903 (0)
+     - 5 of 5 hit, fewest 929 (0)
    * - ``top.request.wrap_revisits_line``
      - False, True (2)
      - AR and AW, a WRAP burst that visits one line twice
-     - 2 of 2 hit, fewest 380 (True)
+     - 2 of 2 hit, fewest 383 (True)
    * - ``top.request.slices``
      - 0, 1, 2 (3)
      - AR and AW, slices touched by the burst (0 for a burst answered at the port)
-     - 3 of 3 hit, fewest 903 (0)
+     - 3 of 3 hit, fewest 929 (0)
    * - ``top.request.port``
      - 0, 1 (2)
      - AR and AW, the ports of the build
-     - 2 of 2 hit, fewest 44,609 (1)
+     - 2 of 2 hit, fewest 44,762 (1)
    * - ``top.request.slice``
      - 0, 1 (2)
      - AR and AW, the slice of the first line, the slices of the build
-     - 2 of 2 hit, fewest 30,263 (1)
+     - 2 of 2 hit, fewest 29,999 (1)
    * - ``top.request.hint``
      - 0, 1, 2, 3 (4)
      - AR and AW, AxUSER hint
-     - 4 of 4 hit, fewest 7,742 (2)
+     - 4 of 4 hit, fewest 7,818 (2)
    * - ``top.request.exclusive``
      - False, True (2)
      - AR and AW, AxLOCK
-     - 2 of 2 hit, fewest 1,438 (True)
+     - 2 of 2 hit, fewest 1,456 (True)
    * - ``top.request.stash``
      - False, True (2)
      - AW, stash hint
-     - 2 of 2 hit, fewest 256 (True)
+     - 2 of 2 hit, fewest 298 (True)
    * - ``top.request.atomic``
      - 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15 (16)
      - AW, atomic opcode 0 to 15, 11 to 15 reserved
-     - 16 of 16 hit, fewest 4 (13)
+     - 16 of 16 hit, fewest 4 (12)
    * - ``top.request.shape``
      - burst (3) x length (5) x size (7), 105 bins
      - the cross of burst, length and size
-     - 105 of 105 hit, fewest 8 (('FIXED', 0, 4))
+     - 105 of 105 hit, fewest 8 (('FIXED', 2, 3))
    * - ``top.read.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - R beats
-     - 4 of 4 hit, fewest 330 (DECERR)
+     - 4 of 4 hit, fewest 261 (DECERR)
    * - ``top.write.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - B responses
-     - 4 of 4 hit, fewest 44 (DECERR)
+     - 4 of 4 hit, fewest 32 (DECERR)
    * - ``top.memory.read_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory R
-     - 3 of 3 hit, fewest 30 (SLVERR)
+     - 3 of 3 hit, fewest 36 (SLVERR)
    * - ``top.memory.write_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory B
@@ -1538,23 +1538,23 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.memory.strobes``
      - full, none, partial (3)
      - memory W strobes
-     - 3 of 3 hit, fewest 132 (none)
+     - 3 of 3 hit, fewest 138 (none)
    * - ``top.id.outstanding``
      - 1, 2, 3, 4, 5, 6, 7, 8 (8)
      - AR, reads then outstanding on the ID in the model
-     - 8 of 8 hit, fewest 415 (7)
+     - 8 of 8 hit, fewest 416 (7)
    * - ``top.line.read_kind``
      - answered_at_port, behind_memory_write, fill_error, hit, miss, secondary (6)
      - memory traffic of the line between AR and the last R: a memory read started in that window is a miss, one already outstanding at the AR a secondary, an outstanding memory write a wait behind it, an error response while the line's fill failed a fill error, and no memory read a hit
-     - 6 of 6 hit, fewest 334 (fill_error)
+     - 6 of 6 hit, fewest 320 (fill_error)
    * - ``top.line.write_kind``
      - answered_at_port, fetch_merge, fill_error, full_line_no_read, joined_miss, partial_no_read, write_around (7)
      - as for reads, between AW and B; a write-around is a memory W whose strobes equal the request's bytes of the line
-     - 7 of 7 hit, fewest 61 (fill_error)
+     - 7 of 7 hit, fewest 55 (fill_error)
    * - ``top.replay.condition``
      - fill_merge_closing, line_rmw_in_flight, mshr_table_full, response_fifo_pressure, secondary_list_full, tracked_memory_write, victim_row_rmw_locked, write_back_buffer_full, write_behind_no_allocate_read, write_tracking_full (10)
      - the condition that forces the replay: a 64th memory read of a slice while a request of that slice waits for a line with no read, a ninth request joining one fill, a request within 3 cycles of its line's memory R, a write while a fill started by a no-allocate read is outstanding, 32 memory AWs of a slice waiting for W, 32 no-allocate write-arounds of a slice held at once or 32 dirty evictions held while memory holds W (``test_dirty_evictions_in_flight``), 64 memory writes of a slice outstanding, a read while the port has reads in two slices and RREADY is throttled, a request within 8 cycles of a partial write to its line, a request to another line of the set within 8 cycles of a partial write, and a request while a memory write of its line is outstanding
-     - 10 of 10 hit, fewest 1 (write_back_buffer_full)
+     - 10 of 10 hit, fewest 2 (write_back_buffer_full)
    * - ``top.hazard.review_case``
      - 10_clean_with_memory_writes_outstanding, 11_tag_error_pending_way, 14_misses_at_quota, 15_one_port_two_slices, 1_same_line_misses, 3_partial_write_then_evicting_miss, 4_exclusive_writes_two_ports, 5_read_of_line_during_write_back, 6_regulated_misses_beside_hits, 7_read_in_write_around_window, 8_fill_error_many_requesters, 9_partial_write_miss_fill_error (12)
      - 1: a request within 5 cycles of its line's memory AR; 3: a miss in the set of a partial write within 8 cycles; 4: exclusive writes of two ports to one line within 5 cycles; 5 and 7: a read while a memory write of its line (full line, or a write-around of part of it) is outstanding; 6: a regulator window that reached its bound while the other partition was served; 8: a failing fill with 8 or more requesters; 9: a partial write answered with its failing fill's error; 10: a maintenance command started while memory writes are outstanding; 11: the directed pending-way tag error; 14: an occupancy sample at the quota; 15: a read while the port has reads in two slices and one of them misses
@@ -1562,31 +1562,31 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.atomic.op``
      - ADD, AND, CAS, OR, SMAX, SMIN, SWAP, UMAX, UMIN, XOR (10)
      - B of an atomic
-     - 10 of 10 hit, fewest 49 (AND)
+     - 10 of 10 hit, fewest 57 (OR)
    * - ``top.atomic.operand_bits``
      - 32, 64 (2)
      - B of an atomic
-     - 2 of 2 hit, fewest 410 (32)
+     - 2 of 2 hit, fewest 413 (32)
    * - ``top.atomic.outcome``
      - cas_kept, cas_swapped, error_response, malformed, okay (5)
      - B of an atomic, CAS compared with BUSER
-     - 5 of 5 hit, fewest 14 (error_response)
+     - 5 of 5 hit, fewest 16 (error_response)
    * - ``top.atomic.op_by_size``
      - operation (10) x operand bits (2), 20 bins
      - the cross of operation and operand size
-     - 20 of 20 hit, fewest 21 (('AND', 32))
+     - 20 of 20 hit, fewest 26 (('UMAX', 32))
    * - ``top.atomic.malformed``
      - alignment, burst, length, lock, opcode, size (6)
      - B of a malformed atomic, by its first flaw
-     - 6 of 6 hit, fewest 13 (alignment)
+     - 6 of 6 hit, fewest 12 (lock)
    * - ``top.exclusive.outcome``
      - read_across_lines, read_error, read_exokay, write_across_lines, write_exokay, write_failed (6)
      - R and B of locked requests
-     - 6 of 6 hit, fewest 5 (read_error)
+     - 6 of 6 hit, fewest 8 (read_error)
    * - ``top.stash.outcome``
      - full_line_no_read, ignored_on_core_port, no_allocate, partial_fetch_merge, partial_hit, written_around (6)
      - B and memory traffic of stash-hinted writes
-     - 6 of 6 hit, fewest 7 (written_around)
+     - 6 of 6 hit, fewest 15 (no_allocate)
    * - ``top.ecc.event``
      - data_double_atomic, data_double_evicted, data_double_healed, data_double_partial_write, data_double_read, data_single_read, data_single_scrub, tag_double_other_way, tag_double_pending_way, tag_single_lookup (10)
      - the injecting test, after it checked the response
@@ -1610,7 +1610,7 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.maint.under_traffic``
      - False, True (2)
      - MAINT_CMD writes, with requests outstanding or not
-     - 2 of 2 hit, fewest 27 (True)
+     - 2 of 2 hit, fewest 28 (True)
    * - ``top.maint.command``
      - operation (3) x scope (3), 9 bins
      - the cross of operation and scope
@@ -1705,11 +1705,11 @@ The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation`
    * - ``test_dirty_evictions_in_flight``
      - dirty evictions of one slice in flight at once, while memory holds W and then B for 500 cycles, memory 80 cycles otherwise
      - at least 32
-     - 32 with W held, 64 with B held (``make test``, the test run on its own)
+     - 32 with W held, 64 with B held (``make test``)
    * - ``test_misses_in_flight``
      - memory reads of one slice in flight at once, memory 400 cycles
      - 64
-     - 64 (``make test``, the test run on its own)
+     - 64 (``make test``)
 
 The miss streams first fill the slice with resident lines (clean or dirty) and then read new lines with the retain hint, which inserts them at RRPV 0, so every victim of the stream is a resident line.
 
@@ -1720,7 +1720,7 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The current RTL, with the kn_mshr split and its repair hold tied to the allocation, the kn_mem write side split, the registered bank read row, the reorder buffer start from registered candidates, the registered way-off vector and the stash charge rule, was checked by two runs of ``.ci/run`` with an empty HOME on clean clones of main, on all eight cores of a machine that also carried layouts and a synthesis. The first (commit 57b35af) passed in about 37 minutes. The second, on the last commit of the code, the tests and the scripts (1499db1), passed in 19 minutes with the same results: its test step ran 408 tests in 716 s with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers, and ``make coverage`` reported 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) and a hit in all 318 bins of the 41 cover points, merged from 87 top-level databases. The runs below are of the RTL before those changes.
+The current RTL, with the kn_mshr split and its repair hold tied to the allocation, the kn_mem write side split, the registered bank read row, the reorder buffer start from registered candidates, the registered way-off vector and the stash charge rule, was checked by two runs of ``.ci/run`` with an empty HOME on clean clones of main, on all eight cores of a machine that also carried layouts and a synthesis. The first (commit 57b35af) passed in about 37 minutes. The second, on the last commit of the code, the tests and the scripts (1499db1), passed in 19 minutes with the same results: its test step ran 408 tests in 716 s with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers, and ``make coverage`` reported 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) and a hit in all 318 bins of the 41 cover points, merged from 87 top-level databases. A later ``make coverage`` with two pytest workers (``TEST_JOBS=2``), on commit 2b433fa, whose RTL and tests are those of 1499db1, gave the same figures on the shared machine: 408 tests in 2,226 s with 407 passes and the same expected failure, 96.4% of the lines (3,887 of 4,031), 96.8% of the branches (1,598 of 1,650) and all 318 bins of the 41 cover points hit, merged from 87 top-level databases. The cover-point results under Cover points come from that run. The runs below are of the RTL before those changes.
 
 The current RTL was checked by two runs of ``.ci/run``, each with an empty HOME on a clean clone of main. The first ran on the current RTL before the last three top-level tests and the move of the remaining test inputs into ``dv/tests/cases`` (commit 923dca8), on two cores (``taskset -c 0,1``) while the other six cores carried a full-size synthesis, the full-size tests and layouts. It passed in 3,774 s: its test step ran 390 tests in 2,550 s (42 min 30 s) with 389 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers (603 s with two jobs), and ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in all 318 bins of the 41 cover points. The second ran on the last commit of the code and tests with all eight cores of the same loaded machine and passed in 2,148 s: 393 tests with 392 passes and the same expected failure in 1,272 s, all nine proof tasks, the same mutant result in 407 s, and 96.3% of the lines (3,752 of 3,895), 96.9% of the branches (1,542 of 1,591) and all 318 bins, merged from 86 top-level databases. No idle two-core machine was available, so the two-core figure is an upper bound for such a machine.
 
