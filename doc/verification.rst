@@ -805,7 +805,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_replay_pick`` was added after that run and passed in the later ``.ci/run`` named there.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the ``make coverage`` run named under Status, 175 of the 176 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says.
 
 .. list-table::
    :header-rows: 1
@@ -1083,6 +1083,14 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - as above
      - an entry whose way a lookup names as uncorrectable stays pending after its fill until a later lookup returns its record and its write is reported in T4, then retires
      - passed
+   * - ``test_mshr_mem[test_repair_hold_reallocated]``
+     - as above
+     - two lookups in consecutive cycles name the way of a held entry, a hit on its line and then a miss of another line of the set; the first repair write releases the entry, which retires and is allocated again by the miss while the second record is in T3, and the second repair write must not act on the new allocation (``kn_mshr_chk.a_hold_release_same_allocation``)
+     - passed
+   * - ``test_mshr_mem[test_repair_hold_second_pass_no_write]``
+     - as above
+     - two lookups in consecutive cycles name the way of a held entry and only the first writes the rebuilt way; that write releases the entry for both and it retires
+     - passed
    * - ``test_repl[hit_miss_counts]``
      - NUM_SETS 16
      - random traffic of four partitions with monitor reads at every spacing, every count against the reference
@@ -1275,7 +1283,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
 Reference model self-tests
 --------------------------
 
-``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 135 passed in the CI run named under Status.
+``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 145 passed in the ``make coverage`` run named under Status.
 
 .. list-table::
    :header-rows: 1
