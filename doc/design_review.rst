@@ -745,15 +745,15 @@ The first layouts of the data array blocks missed setup on paths that run throug
    * - 2
      - The feedthrough of ``kn_data_read`` from its row inputs through the granule decode to the acknowledgement outputs. The block build gave it 940 ps between the two common port budgets, synthesis met that by 22.5 ps, and the first layout left 68 ``ack_o`` outputs at -135.2 ps after clock tree synthesis.
      - timing failure
-     - The row now comes from a register (fix 1). A register at either end of the read stage would add a cycle to the read hit, which has none left, so the read-stage inputs get the arrivals measured in ``kn_data``: 412 ps for ``row_i``, which also crosses the bank select, and 236 ps for the record, write data, valid and fill-queue flags. The outputs keep the common budget.
+     - The row now comes from a register (fix 1). A register at either end of the read stage would add a cycle to the read hit, which has none left, so the read-stage inputs get the arrivals measured in ``kn_data`` (``make port-budgets UNIT=kn_data``) with 235 ps for the wires: 411.0 ps for ``row_i``, which also crosses the bank select, and at most 237.3 ps for the record, write data, valid and fill-queue flags. The outputs keep the common budget.
      - fixed; not laid out again
-     - ``make synth UNIT=kn_data_read SIZE=layout`` (285.9 ps of slack, from ``row_i`` to ``ack_o``); ``make synth UNIT=kn_data SIZE=layout``; ``make gls-run GLS_RUN_UNIT=kn_data_read``
+     - ``make synth UNIT=kn_data_read SIZE=layout`` (51.9 ps of slack, from ``row_i`` to ``ack_o``); ``make synth UNIT=kn_data SIZE=layout``; ``make gls-run GLS_RUN_UNIT=kn_data_read``
    * - 3
      - The row lock compares of ``kn_data_issue``. Its second layout missed by 1.3 ps at the slow corner on three ``bank_read_o`` outputs, whose paths start at ``lock_set_i`` and ``lock_way_i``. The block build times those with the 705 ps input budget, but ``kn_data`` drives them from its stage registers.
      - timing failure
-     - ``lock_set_i`` and ``lock_way_i`` get 118 ps and ``lock_valid_i`` 244 ps, their arrivals in ``kn_data``. Registering them inside the block would need a copy of the five lock stages fed from its own issue, so the budget is the cheaper fix, and the lock logic is unchanged.
+     - ``lock_set_i``, ``lock_way_i`` and ``lock_valid_i`` get their arrivals in ``kn_data`` (116.8, 113.6 and 237.4 ps from ``make port-budgets UNIT=kn_data``) with 235 ps for the wires. Registering them inside the block would need a copy of the five lock stages fed from its own issue, so the budget is the cheaper fix, and the lock logic is unchanged.
      - fixed; not laid out again
-     - ``make synth UNIT=kn_data_issue SIZE=layout`` (34.4 ps of slack, now from the fill-queue inputs ``slot_set_i`` to ``issue_full_o``); ``make gls-run GLS_RUN_UNIT=kn_data_issue``
+     - ``make synth UNIT=kn_data_issue SIZE=layout`` (85.1 ps of slack, now from ``head_op_i`` to ``issue_rec_o``); ``make gls-run GLS_RUN_UNIT=kn_data_issue``
 
 Timing of the reorder buffer start path
 =======================================

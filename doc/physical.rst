@@ -59,13 +59,20 @@ a read of the full-size design with the synthesis front end holds
 kind. Modules larger than about 1,000
 NAND2 equivalents keep their hierarchy (the platform's
 ``SYNTH_MINIMUM_KEEP_SIZE``) and smaller ones are flattened into their parent.
+``kn_data`` and ``kn_tagpipe`` also keep each of their layout blocks as a
+module whatever its size (``SYNTH_KEEP_MODULES``, whose module names
+syn/config.mk reads from the run's canonical netlist), so that their netlists
+have the block boundaries of the layout (section "Constraints"). The flow
+keeps nothing inside a block kept that way, so each block is mapped flat as
+in its own build, while ``kn_top`` keeps the larger submodules of a block
+(``kn_tag_ram``, for example).
 
 After synthesis a run times the netlist at the slow corner with OpenSTA in
 OpenROAD (syn/timing.tcl) and writes ``kn_synth_timing.rpt`` beside the flow's reports:
 cells, area, worst slack, and the worst path of each of the three worst
 signals (bits of one bus count as one signal), then the worst flop-to-flop
 path. For ``kn_data`` it adds a line per module (one bank, the issue, the
-bank port, the read stage, the fill merge, the line response FIFO and the
+bank port, the read stage, the fill merge, the response FIFOs and the
 ALU) with the cells, macros and area of the module's first instance and the
 worst slack of any path ending in any of its instances, taken from the 20,000
 worst endpoints. The netlist is timed flat, so paths between modules are timed
@@ -412,8 +419,8 @@ worst slack of most parts in the table "Layout blocks at the layout size".
 retirement index (``retire_idx_i``) to the T2 monitor match
 (``match_t2_o``), which ``kn_tagpipe`` registered. The match register now
 sits inside ``kn_atomic`` (``match_t3_q``), so that path ends at a flop of
-the block, which meets the clock alone by 471.0 ps (*Knighton-LLC design
-review*, "Feedthrough of kn_atomic").
+the block and meets the clock in the block's own build by 472.3 ps
+(*Knighton-LLC design review*, "Feedthrough of kn_atomic").
 
 The slow corner (``WC``, 0.63 V, 100 C) drives optimization and both corners
 (``WC`` and ``BC``) are checked at sign-off. The macros have one library each,
@@ -670,27 +677,12 @@ Constraints
    * - reference of the port delays in a unit build
      - the clock at one of the unit's registers
      - the units on both sides of a port hang off one balanced tree, see below
-   * - input delay, max, of a block input that its parent drives from its own registers
+   * - input delay, max, of a block input that the parent drives from registers only
      - the arrival measured in the parent, plus 235 ps
      - syn/budgets/<parent>.tcl, see below
-   * - output delay, max, of a block output that feeds its parent's registers
+   * - output delay, max, of a block output that the parent takes to registers only
      - the delay measured behind it in the parent, plus 235 ps
      - syn/budgets/<parent>.tcl, see below
-   * - output delay of ``issue_rec_o`` in ``kn_data_issue``, max
-     - 334 ps
-     - the bank command select and registers behind the port, see below
-   * - input delay of ``lock_set_i`` and ``lock_way_i`` in ``kn_data_issue``, max
-     - 118 ps
-     - driven by the stage registers of ``kn_data``, see below
-   * - input delay of ``lock_valid_i`` in ``kn_data_issue``, max
-     - 244 ps
-     - driven by the stage valid and RMW flag registers of ``kn_data``, see below
-   * - input delay of ``row_i`` in ``kn_data_read``, max
-     - 412 ps
-     - driven by the bank row registers through the bank select, see below
-   * - input delay of ``rd_valid_i``, ``rd_i``, ``wdata_i``, ``slot_wb_i`` and ``slot_head_i`` in ``kn_data_read``, max
-     - 236 ps
-     - driven by registers of ``kn_data`` and ``kn_fill_merge``, see below
    * - ``rst_ni`` in ``kn_top``
      - false path
      - see below
@@ -724,87 +716,71 @@ synthesis. The register costs every bank read one cycle, and the unloaded read
 hit takes 14 cycles, the limit of *Knighton-LLC interface*, section
 "Performance".
 
-The issue record of ``kn_data_issue`` has a budget of its own too, in the
-other direction. Behind ``issue_rec_o``, ``kn_data`` takes the row and way of
-a read through the command select of ``kn_data_port`` into the command
-registers of the four banks, which decode the way into way enables, and the
-rest of the record into the access stage register. In ``make synth
-UNIT=kn_data SIZE=layout`` that logic takes at most 334 ps at the slow corner
-with setup, measured with OpenSTA from the issue record net to every endpoint
-behind it: 334 ps for the way bits, 233 ps for the row bits and at most 72 ps
-for the other bits, which only reach the access stage register. The record is
-therefore given 334 ps rather than 705 ps. The figure has no wire delay
-between the three blocks, and the record leaves ``kn_data_issue`` late in the
-cycle because its worst path starts at the row locks (``lock_set_i``), which
-``kn_data`` drives straight from its stage registers but the block build
-times with the 705 ps input budget. In the same synthesis the worst path
-through the issue record, from ``mshr_data_sec_valid_i`` into a way enable of
-bank 0, has 555.4 ps of slack. With this budget the second layout of
-``kn_data_issue`` (``make pnr UNIT=kn_data_issue``) meets ``issue_rec_o`` by
-103.9 ps at the slow corner, but three ``bank_read_o`` outputs miss by 1.3 ps
-and ``issue_full_o`` and ``fill_write_o`` meet by only 5.7 and 10.8 ps. All of
-these paths start at the row lock inputs (``lock_set_i`` and ``lock_way_i``),
-which the block build times with the 705 ps input budget, while ``kn_data``
-drives them from its stage registers and they arrive there by 115 ps in the
-same synthesis. Those inputs now have budgets of their own (below).
-The row and way then enter ``kn_data_port``
-and ``kn_data_bank`` on inputs that their own builds time with the common
-705 ps input budget, although they arrive after the issue logic, so for this
-path only the ``kn_data`` synthesis and ``kn_top`` time the whole.
+Ports that the parent connects to registers take their budget from the
+parent. ``make port-budgets UNIT=<parent>`` times the parent's layout-size
+netlist with OpenSTA (syn/port_budgets.tcl) and writes the table
+syn/budgets/<parent>.tcl, which is generated and must not be edited by hand.
+It runs for ``kn_data`` and ``kn_tagpipe``, whose synthesis keeps the
+hierarchy. For every bit of every block port the script walks the netlist
+from the pin, against the signal from an input and with it from an output,
+through the parent's own logic, which includes the submodules that the
+parent keeps (``kn_tp_decide`` or ``kn_amo_alu``, for example). The port
+qualifies when every path ends at a register of the parent or at a register
+of another block that sits right at that block's port, with at most buffers
+and inverters between. The row register of ``kn_data_bank`` behind
+``rdata_o`` and the slot registers of ``kn_fill_merge`` behind
+``slot_set_o`` are such registers, and no build of those blocks can make
+their time longer. A port of the parent, the logic of another block, a path
+back into the same block or the clock or reset pin of a register ends the
+walk, and the port then keeps the common budget. An input gets the latest
+arrival at its driver, and an output gets the period less the earliest
+required time at its loads outside the block, which is the logic behind it
+with the setup time. Ports of a replicated block take the worst of its
+instances, and a port with a bit that does not qualify is left out. The
+table gives with each figure the registers that the walk reached (``parent``
+or the blocks). The SDC adds 10% of the period (235 ps) to every figure for
+the wires between the blocks, which the synthesis does not have, so a port
+can end up with more or with less than the common 705 ps. A path that
+enters a block and leaves it again pays the allowance at both ends. A table
+is measured again whenever the parent's RTL changes, and a block whose table
+is newer than the copy of the SDC in its build folder takes a fresh copy and
+runs again from ``1_synth``.
 
-Inputs of two more data blocks get the arrival that their register drivers
-give in ``make synth UNIT=kn_data SIZE=layout``, measured at the slow corner
-with OpenSTA at the driver of each net that enters the block, without wire
-delay between the blocks. The row lock inputs of ``kn_data_issue`` come from
-the stage registers of ``kn_data``: ``lock_set_i`` and ``lock_way_i`` arrive
-by 117.6 ps and ``lock_valid_i``, the AND of each stage valid with its RMW
-flag, by 243.4 ps. They get 118 and 244 ps rather than 705 ps. Registering
-them in ``kn_data_issue`` instead would take a copy of the five lock stages,
-fed from the block's own issue, so the budget is the cheaper fix. The block
-then meets the clock by 34.4 ps in ``make synth UNIT=kn_data_issue
-SIZE=layout``, on a path from the fill-queue inputs (``slot_set_i``), which
-keep the common budget although ``kn_fill_merge`` drives them from its
-registers. The read-stage inputs
-of ``kn_data_read`` come from registers as well. The row arrives by 411.4 ps,
-from the bank row registers through the 4-to-1 bank select of 576 bits, and
-the record, the write data, the read-stage valid and the fill-queue flags of
-``kn_fill_merge`` arrive by at most 235.7 ps, so these inputs get 412 and
-236 ps. Behind the block, the answers go into the response FIFOs of
-``kn_data_rsp`` and the corrected line into the modify stage register in the
-same cycle. A register at either end of that path would add a cycle to the
-read hit, which has none to spare, so its outputs keep the common budget and
-the feedthrough from the row to the acknowledgement (``ack_o``), which the
-common budget gave 940 ps and which missed by 135.2 ps in the first layout of
-the block, now has 1,233 ps. ``make synth UNIT=kn_data_read SIZE=layout``
-meets it by 285.9 ps.
+Two ports had budgets of their own before and now keep the common budget,
+because their path in the parent runs through logic of another block, whose
+own build does not hold that logic to the time it has in the parent.
 
-Ports that a parent connects to its own registers take their budget from
-the parent. ``make port-budgets UNIT=<parent>`` times the parent's
-layout-size netlist with OpenSTA (syn/port_budgets.tcl) and writes the
-table syn/budgets/<parent>.tcl, which is generated and must not be edited by
-hand. It needs a parent whose synthesis keeps its blocks as modules, so it
-runs for ``kn_data`` and ``kn_tagpipe``. For every bit of every block port
-the script walks the parent's own logic from the pin. An input whose fan-in
-reaches only the parent's registers gets the latest arrival at the pin, and
-an output whose fan-out ends only at the parent's registers gets the period
-less the earliest required time at its loads, which is the parent's logic
-behind it with the setup time. A port that meets another block, a port of
-the parent or a kept submodule of the parent (``kn_amo_alu``) on the way is
-left out and keeps the common budget, and so does any port with a bit that
-does not qualify. Ports of a replicated block take the worst of its
-instances. The SDC gives a port in the table its figure plus 10% of the
-period (235 ps) for the wires between the blocks, which the synthesis does
-not have, so a port can end up with more or with less than the common
-705 ps. The budgets of ``rdata_o`` and ``issue_rec_o`` above come after
-the table and take precedence.
+* ``issue_rec_o`` of ``kn_data_issue``. Behind it, ``kn_data`` takes the row
+  and way of a read through the command select of ``kn_data_port`` into the
+  command registers of the four banks, which decode the way into way
+  enables, and the rest of the record into the access stage register. It had
+  334 ps, the logic behind it in the ``kn_data`` synthesis without wires.
+  That figure leaves out ``kn_data_port``, whose own build gives
+  ``read_row_i`` and ``read_way_i`` the common 705 ps although they arrive
+  at 1,435.6 ps in the same synthesis, and the second crossing of wires on
+  the way to the banks. For this path only the ``kn_data`` synthesis and
+  ``kn_top`` time the whole. ``kn_data_issue`` meets the clock with the
+  common budget, by 85.1 ps on a path from ``head_op_i`` to
+  ``issue_rec_o``.
+* ``slot_wb_i`` of ``kn_data_read``. ``kn_fill_merge`` drives it from its
+  slot registers through one AND (slot valid, not complete, write-back
+  kind), and it had 236 ps. Its paths in ``kn_data_read`` are short, and
+  the block's worst slack is the same with either figure.
 
-For ``kn_data``, 17 of the 146 block ports qualify (``make port-budgets
-UNIT=kn_data`` on the netlist of ``make synth UNIT=kn_data SIZE=layout``, on
-the RTL with the bank row register). The hand-written budgets of
-``kn_data_read`` and of the row locks of ``kn_data_issue`` above come after
-the table in the SDC, so for ``rd_i``, ``rd_valid_i``, ``wdata_i``,
-``lock_set_i`` and ``lock_way_i`` they take precedence, and they carry no
-allowance for the wires between the blocks.
+A parent's synthesis keeps every one of its blocks as a module
+(``SYNTH_KEEP_MODULES``, syn/config.mk), and the script stops if a block has
+no module of its own. Before that, ``kn_data`` flattened ``kn_data_rsp``,
+which is below the size at which the flow keeps a module, and the first
+``kn_data`` table counted its logic and registers as the parent's. It gave
+``count_o`` of ``kn_data_bank`` and ``ack_take_o``, ``rsp_take_o`` and
+``starve_o`` of ``kn_fill_merge`` budgets that end in that logic, although
+the build of ``kn_data_rsp`` times its inputs with the common 705 ps. Those
+ports now keep the common budget.
+
+``make port-budgets UNIT=kn_data`` qualifies 31 of the 179 block ports and
+``make port-budgets UNIT=kn_tagpipe`` 100 of 179, all of the latter at
+registers of the parent. The 75 ``kn_tagpipe`` inputs arrive by 97.6 to
+383.8 ps, and the outputs are listed below.
 
 .. list-table:: Port budgets of the kn_data blocks from the kn_data synthesis
    :header-rows: 1
@@ -813,55 +789,172 @@ allowance for the wires between the blocks.
      - port
      - direction
      - measured (ps)
-     - max delay (ps)
+     - registers
    * - ``kn_data_bank``
-     - ``count_o``
-     - output
-     - 720.9
-     - 955.9
-   * - ``kn_data_issue``
-     - ``busy_next_i``, ``lock_set_i``, ``lock_way_i``
+     - ``fill_set_i``, ``fill_way_i``
      - input
-     - 282.4, 116.8, 117.6
-     - 517.4, 351.8, 352.6
+     - 145.4, 134.4
+     - ``kn_fill_merge``
+   * - ``kn_data_issue``
+     - ``busy_next_i``, ``busy_now_i``, ``lock_set_i``, ``lock_valid_i``, ``lock_way_i``
+     - input
+     - 290.1, 223.0, 116.8, 237.4, 113.6
+     - parent
+   * - ``kn_data_issue``
+     - ``err_room_i``, ``fix_room_i``
+     - input
+     - 343.8, 389.7
+     - parent and ``kn_data_read``
+   * - ``kn_data_issue``
+     - ``fix_set_i``, ``fix_valid_i``, ``fix_way_i``
+     - input
+     - 105.2, 135.8, 100.6
+     - ``kn_data_read``
+   * - ``kn_data_issue``
+     - ``slot_head_i``, ``slot_set_i``, ``slot_starved_i``, ``slot_way_i``
+     - input
+     - 216.7, 145.4, 137.9, 134.4
+     - ``kn_fill_merge``
    * - ``kn_data_issue``
      - ``issue_bank_o``, ``issue_full_o``
      - output
      - 82.2, 62.8
-     - 317.2, 297.8
+     - parent
    * - ``kn_data_port``
-     - ``full_i``, ``full_valid_i``, ``wr_i``
+     - ``full_i``, ``full_valid_i``, ``wr_i``, ``wr_valid_i``
      - input
-     - 112.9, 118.5, 109.9
-     - 347.9, 353.5, 344.9
+     - 111.4, 130.1, 112.8, 121.5
+     - parent
    * - ``kn_data_read``
      - ``rd_i``, ``rd_valid_i``, ``wdata_i``
      - input
-     - 117.6, 235.7, 104.8
-     - 352.6, 470.7, 339.8
+     - 116.8, 237.3, 104.8
+     - parent
+   * - ``kn_data_read``
+     - ``row_i``
+     - input
+     - 411.0
+     - parent (bank select) and ``kn_data_bank``
+   * - ``kn_data_read``
+     - ``slot_head_i``
+     - input
+     - 216.7
+     - ``kn_fill_merge``
    * - ``kn_data_read``
      - ``data_o``, ``double_o``
      - output
-     - 79.7, 98.7
-     - 314.7, 333.7
-   * - ``kn_fill_merge``
-     - ``ack_take_o``, ``rsp_take_o``, ``starve_o``
-     - output
-     - 428.1, 399.7, 187.9
-     - 663.1, 634.7, 422.9
+     - 79.4, 76.0
+     - parent
+   * - ``kn_data_rsp``
+     - ``merge_wait_i``
+     - input
+     - 102.6
+     - ``kn_fill_merge``
+   * - ``kn_data_rsp``
+     - ``queue_count_i``
+     - input
+     - 165.5
+     - ``kn_data_bank``
 
-The row lock inputs of ``kn_data_issue`` that kept its second layout from
-sign-off by 1.3 ps got 350 ps instead of 705 ps from the first table, and the third layout
-(``make pnr UNIT=kn_data_issue`` with that table, on the RTL before the row
-stage and before the hand-written budget above) was signed off. Its worst
-setup path at WC is now the feedthrough from ``slot_way_i`` to
-``bank_read_o``, which keeps the common budget at both ends and meets the
-clock by 1.0 ps. ``count_o`` of
-``kn_data_bank`` goes the other way: the queue count reaches the issue
-logic through 700.9 ps of ``kn_data`` logic, so the bank has 1,414 ps
-to produce it where the common budget left 1,645 ps. A table is measured
-again whenever the parent's RTL changes, and a block whose table is newer than the copy of the SDC in its build
-folder takes a fresh copy and runs again from ``1_synth``.
+.. list-table:: Outputs of the kn_tagpipe blocks measured in the kn_tagpipe synthesis
+   :header-rows: 1
+
+   * - block
+     - outputs (delay behind, ps)
+   * - ``kn_atomic``
+     - ``busy_t3_o`` 514.3, ``excl_ok_t3_o`` 683.4, ``pair_busy_t3_o`` 686.4
+   * - ``kn_repl``
+     - ``above_quota_t2_o`` 19.5, ``alloc_t3_o`` 559.7, ``at_quota_t2_o`` 20.3, ``evict_t3_o`` 557.9, ``part_rd_row_t1_o`` 18.3, ``rrip_t3_o`` 120.2, ``stash_full_t3_o`` 820.8, ``way_t3_o`` 735.5
+   * - ``kn_replay_q``
+     - ``backstop_count_o`` 75.7, ``flight_slot_o`` 729.9, ``lookup_match_t2_o`` 49.1, ``older_o`` 366.5, ``out_cause_o`` 57.5, ``pick_slot_o`` 278.9, ``rsv_slot_o`` 37.1, ``rsv_valid_o`` 34.5
+   * - ``kn_tp_array``
+     - ``ce_t2_o`` 18.9, ``entry_t2_o`` 782.5, ``hit_t2_o`` 21.1, ``rrip_t2_o`` 19.5, ``way_off_o`` 759.8
+   * - ``kn_tp_errors``
+     - ``full_t3_o`` 670.6
+
+The outputs of the ``kn_tagpipe`` blocks that feed the parent's T2 and T3
+logic (``kn_tp_prep``, ``kn_tp_correct`` and ``kn_tp_decide``) have long
+logic behind them, and every output measured above 470 ps has a tighter
+budget than the common 705 ps. The other ports of the two parents keep the
+common budget: ports of the parent itself, which ``kn_top``
+times whole, and ports whose path runs through logic of another block,
+such as the bank commands from ``kn_data_issue`` through ``kn_data_port``
+into ``kn_data_bank``. ``make port-budgets`` prints each of them with the
+reason and the time it has in the parent.
+
+.. list-table:: Worst slack of each block with the budgets (make synth UNIT=<block> SIZE=layout)
+   :header-rows: 1
+
+   * - block
+     - with the earlier budgets (ps)
+     - with the measured budgets (ps)
+     - worst path with the measured budgets
+   * - ``kn_data_issue``
+     - 45.6
+     - 85.1
+     - ``head_op_i`` to ``issue_rec_o``
+   * - ``kn_data_read``
+     - 285.9
+     - 51.9
+     - ``row_i`` to ``ack_o``
+   * - ``kn_data_bank``
+     - 609.1
+     - 609.1
+     - ``lock_set_i`` to ``lock_ways_o``
+   * - ``kn_data_port``
+     - 471.8
+     - 507.9
+     - ``full_data_i`` to ``bank_wdata_o``
+   * - ``kn_data_rsp``
+     - 786.2
+     - 786.2
+     - ``rsp_reserve_i`` to ``merge_rsp_avail_o``
+   * - ``kn_fill_merge``
+     - 456.0
+     - 456.0
+     - ``sec_i`` to ``start_o``
+   * - ``kn_tp_array``
+     - 817.9
+     - 606.8
+     - ``dec_t6_i`` to ``entry_t2_o``
+   * - ``kn_tp_commit``
+     - 918.6
+     - 918.6
+     - ``mem_trk_idx_t4_i`` to ``mem_wr_alloc_info_t4_o``
+   * - ``kn_tp_errors``
+     - 991.8
+     - 799.9
+     - ``ce_t4_i`` to ``full_t3_o``
+   * - ``kn_replay_q``
+     - 776.4
+     - 776.4
+     - ``state_q`` to ``out_op_o``
+   * - ``kn_atomic``
+     - 472.3
+     - 408.1
+     - ``valid_o`` register to ``excl_ok_t3_o``
+   * - ``kn_repl``
+     - 150.0
+     - -29.3
+     - ``entry_t3_i`` to ``way_t3_o``
+
+The earlier budgets are those of the hand-written figures and the first
+``kn_data`` table for the data blocks, and of the first ``kn_tagpipe``
+table, which did not walk through the parent's kept submodules, for the
+tag-pipeline blocks. ``kn_data_read`` loses most of its slack because its
+read-stage inputs now carry the wire allowance, which the hand-written
+figures did not have. ``kn_repl`` misses by 29.3 ps on its victim path
+from the T3 entries (``entry_t3_i``, 383.8 ps in the parent) to the victim
+way (``way_t3_o``, 735.5 ps of T3 decision logic behind it). In ``make
+synth UNIT=kn_tagpipe SIZE=layout`` the worst path of the unit runs through
+that victim choice, from the T4 tag write enables through ``kn_tp_correct``,
+``kn_repl`` and ``kn_tp_decide`` back into them, and meets the clock by
+401.0 ps, which is less than the two wire allowances (470 ps) that it
+crosses. The budget is kept as measured, and the path is a known issue.
+
+The signed-off layouts of ``kn_data_issue`` and ``kn_data_read`` in the
+table "Layout blocks at the layout size" were made under the earlier
+budgets and have not been repeated with these.
 
 The one exception is the reset port of ``kn_top``. There ``rst_ni`` reaches
 only the reset synchronizer, which is cleared asynchronously and releases the
@@ -1284,11 +1377,11 @@ macros.
      - not read
      - ``make synth UNIT=kn_ingress SIZE=layout``, with the pick cancelled by the late signals
    * - ``kn_tagpipe``
-     - 114,930 (39)
-     - 26,534
-     - 341.3
-     - not read
-     - ``make synth UNIT=kn_tagpipe SIZE=layout``, mapped module by module, with the T2/T3 split, the one-record MSHR repair, the replay backstop and the quota compare for both outcomes of T3 (117,092 cells and 344.3 ps on the split alone)
+     - 129,668 (39)
+     - 28,321
+     - 401.0
+     - 401.0
+     - ``make synth UNIT=kn_tagpipe SIZE=layout``, with each layout block kept as a module and mapped flat inside (114,930 cells and 341.3 ps on earlier RTL, when the flow still kept the larger submodules of the blocks)
    * - ``kn_mshr``
      - 37,826 (13)
      - 8,478
@@ -1302,11 +1395,11 @@ macros.
      - 968.9
      - ``make synth UNIT=kn_mem SIZE=layout``, with the write side in ``kn_mem_wb`` and ``kn_mem_trk`` and the AW and B lines in RAM copies (53,957 cells and 206 ps before)
    * - ``kn_data``
-     - 225,345 (192)
-     - 324,503
-     - 153
-     - 493
-     - ``make synth UNIT=kn_data SIZE=layout``
+     - 229,227 (192)
+     - 325,785
+     - 171.8
+     - 451.2
+     - ``make synth UNIT=kn_data SIZE=layout``, with each layout block kept as a module and mapped flat inside
    * - ``kn_dist``
      - 223,283 (18)
      - 36,375
@@ -1332,14 +1425,16 @@ macros.
      - 1,504
      - ``make synth UNIT=kn_dist_rsp SIZE=layout``
 
-The rows of ``kn_tagpipe``, ``kn_mshr`` and ``kn_mem`` were measured on the
+The rows of ``kn_tagpipe`` and ``kn_data`` were measured on the current RTL
+after the parents began to keep their layout blocks as modules (section
+"Flow"). The rows of ``kn_mshr`` and ``kn_mem`` were measured on the
 RTL with the smaller monitor compares, the MSHR record copies and the RAM
-mapping of section "RAM mapping" together, three runs side by side (30, 26
-and 6 minutes, peaks of 0.95, 0.80 and 0.63 GB). The rows of ``kn_ingress``,
+mapping of section "RAM mapping" together, runs side by side (26 and 6
+minutes, peaks of 0.80 and 0.63 GB). The rows of ``kn_ingress``,
 ``kn_csr`` and ``kn_maint`` were measured with the same mapping one run at a
 time on a machine loaded about four times over (14, 6 and 4 minutes, peaks of
-0.51, 0.35 and 0.33 GB). ``kn_data`` and ``kn_dist_port`` tile the same
-macros under the rule and were not synthesized again with it. ``kn_dist_rsp``
+0.51, 0.35 and 0.33 GB). ``kn_dist_port`` tiles the same macros under the
+rule and was not synthesized again with it. ``kn_dist_rsp``
 keeps its 18 macros, and a run under the rule gave the same figures as its row
 (2 minutes, peak 0.36 GB).
 
@@ -1521,7 +1616,7 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_tagpipe``
      - ``kn_tag_ram``, T1 and T2, way-off register
      - 22,685 (34)
-     - 392.7
+     - 606.8
      - not signed off: global routing on M2 to M5 had not converged after more than an hour (about 18,000 congestion entries after 30 extra iterations) when the run was stopped; setup estimate after clock tree synthesis 60.6 at WC
      - not reached
      - not reached
@@ -1531,7 +1626,7 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_tagpipe``
      - T4 commit and T5 issue
      - 1,500 (0)
-     - 904.0
+     - 918.6
      - 841.6 / 893.4
      - 0.0 / 0.0
      - 0, 0
@@ -1541,7 +1636,7 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_tagpipe``
      - tag error events
      - 2,310 (0)
-     - 642.2
+     - 799.9
      - 547.8 / 764.6
      - 13.0 / 18.1
      - 0, 0
@@ -1551,7 +1646,7 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_tagpipe``
      - replay queue
      - 10,873 (0)
-     - 488.2
+     - 776.4
      - 313.9 / 649.6
      - 33.6 / 22.7
      - 0, 0
@@ -1561,7 +1656,7 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_tagpipe``
      - exclusive monitors and their T3 match register
      - 29,775 (0)
-     - 471.0
+     - 408.1
      - not run
      - not run
      - not run
@@ -1571,7 +1666,7 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_tagpipe``
      - partition table, counters, stash quotas and victim choice
      - 36,853 (5)
-     - 115.7
+     - -29.3, under the measured budgets (a known issue, section "Constraints")
      - not run
      - not run
      - not run
@@ -1621,8 +1716,8 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_data``
      - bank issue
      - 2,535 (0)
-     - 45.6, with the budgets measured in ``kn_data``
-     - 22.2 / 513.4 (current RTL and budget table)
+     - 85.1
+     - 22.2 / 513.4 (current RTL, earlier budgets)
      - 32.8 / 29.3
      - 0, 0
      - 8 min, 1.9 GB
@@ -1631,7 +1726,7 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_data``
      - bank commands, ``kn_data_row_enc``
      - 16,779 (0)
-     - 471.8
+     - 507.9
      - 134.6 / 498.5 (third run, pins on M4 and M5; the second, with pins on M2 to M5, kept 2 metal spacing violations at M2 pins beside ``clk_i`` through 58 router passes; the first, on the 125 um die, was stopped in routing at 7.7 GB)
      - 44.6 / 32.7
      - 0, 0
@@ -1641,8 +1736,8 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_data``
      - read stage, ``kn_data_row_dec``
      - 11,151 (0)
-     - 285.9
-     - 50.6 / 677.0 (pins on two layers per edge, the first budget table)
+     - 51.9
+     - 50.6 / 677.0 (pins on two layers per edge, earlier budgets)
      - 29.6 / 21.3
      - 0, 0
      - 30 min, 8.5 GB

@@ -31,6 +31,17 @@ export SYNTH_HIERARCHICAL = $(KN_HIERARCHICAL)
 # With it, instances with the same parameters share one module, so each slice
 # unit and port variant is synthesized once.
 export SYNTH_SLANG_ARGS = $(if $(filter 1,$(KN_HIERARCHICAL)),--disable-instance-caching=false)
+# A parent synthesized with its hierarchy keeps each of its blocks as a
+# module, also one below the size at which the flow keeps a module
+# (kn_data_rsp in kn_data), so that the netlist has the block boundaries of
+# the layout, where make port-budgets measures. The front end names a module
+# after its first instance (kn_data_rsp$kn_data.u_rsp), so the names are read
+# from the run's canonical netlist, which Yosys writes before it maps.
+ifneq ($(KN_KEEP_MODULES),)
+export SYNTH_KEEP_MODULES = $(shell sed -n -E \
+  's/^module \\(($(subst $(eval) ,|,$(strip $(KN_KEEP_MODULES))))\$$.*)$$/\1/p' \
+  $(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil 2>/dev/null)
+endif
 export ADDER_MAP_FILE =
 
 # Slow corner for optimization, both corners for sign-off. The macro

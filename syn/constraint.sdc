@@ -49,12 +49,22 @@ set_output_delay {*}$io_args -min [expr {-$port_min}] [all_outputs]
 
 # Budgets measured in the parent
 #
-# A block input that its parent drives from the parent's own registers gets
-# the arrival measured there instead of 30%, and an output that feeds the
-# parent's registers gets the delay behind it. Both are measured in the
-# parent's layout-size synthesis without wires (syn/budgets/<parent>.tcl,
-# written by make port-budgets), so each keeps 10% of the period on top for
-# the wires between the blocks. The minimum delays stay as above.
+# A block port that its parent connects only to registers gets the time
+# measured in the parent instead of 30%: an input the latest arrival at the
+# block and an output the delay behind it. The path may run through the
+# parent's own logic, and a register at the far end may also be one of
+# another block that sits right at that block's port, since no build of that
+# block can make the time longer. make port-budgets measures them in the
+# parent's layout-size synthesis and writes syn/budgets/<parent>.tcl. The
+# synthesis has no wires between the blocks, so every budget keeps 10% of the
+# period on top. The minimum delays stay as above.
+#
+# A port whose path in the parent runs through logic of another block keeps
+# the common budget, because that block's own build does not hold its logic
+# to the time it has in the parent. issue_rec_o of kn_data_issue (through the
+# command select of kn_data_port) and slot_wb_i of kn_data_read (through an
+# AND in kn_fill_merge) are such ports, and both blocks meet the clock with
+# the common budget on them.
 set wire_allowance [expr {0.1 * $clk_period}]
 set budget_dir [file join [file dirname [expr {[info exists ::env(SDC_FILE)] ? \
   $::env(SDC_FILE) : $::env(KN_SDC)}]] budgets]
@@ -62,7 +72,7 @@ foreach table [lsort [glob -nocomplain -directory $budget_dir *.tcl]] {
   source $table
 }
 foreach table [info vars port_budget_*] {
-  foreach {block port direction measured} [set $table] {
+  foreach {block port direction measured registers} [set $table] {
     if {$block ne $::env(DESIGN_NAME)} {
       continue
     }
@@ -73,42 +83,4 @@ foreach table [info vars port_budget_*] {
       set_output_delay {*}$io_args -max $budget [get_ports $port]
     }
   }
-}
-
-# Issue record of kn_data_issue. Beyond issue_rec_o, kn_data takes the row and
-# way of a read through the command select of kn_data_port into the command
-# registers of the four banks, where the way is decoded into way enables, and
-# the rest of the record into the access stage register. In the synthesis of
-# kn_data that logic takes at most 334 ps at the slow corner, setup included
-# (way bits 334 ps, row bits 233 ps, the others 72 ps), so the issue record is
-# given that rather than the 705 ps of the common budget. The figure has no
-# wires between the blocks.
-if {$::env(DESIGN_NAME) eq "kn_data_issue"} {
-  set_output_delay {*}$io_args -max 334 [get_ports issue_rec_o*]
-}
-
-# Read stage of kn_data_read. Its row, record and write-data inputs come from
-# registers of kn_data: the row from the row register of each bank through the
-# 4-to-1 bank select, the rest from the read-stage registers, and the fill-queue
-# flags from registers of kn_fill_merge. Behind the block the answers go into
-# the response FIFOs of kn_data_rsp and the corrected line into the modify
-# stage register, in the same cycle, and a register at either end would add a
-# cycle to the read hit, which already takes the 14 cycles of the latency
-# limit. In the synthesis of kn_data the row arrives by 411.4 ps at the slow
-# corner and the other inputs by 235.7 ps (the read-stage valid, which is
-# buffered for its fanout), so these inputs are given that rather than the
-# 705 ps of the common budget. The figures have no wires between the blocks.
-if {$::env(DESIGN_NAME) eq "kn_data_read"} {
-  set_input_delay {*}$io_args -max 412 [get_ports row_i*]
-  set_input_delay {*}$io_args -max 236 [get_ports {rd_valid_i rd_i* wdata_i* slot_wb_i* slot_head_i*}]
-}
-
-# Row locks of kn_data_issue. kn_data drives lock_set_i and lock_way_i
-# straight from its access, row, read, modify and write stage registers, and
-# lock_valid_i through the AND of each stage valid with its RMW flag. In the
-# synthesis of kn_data they arrive by 117.6 ps and 243.4 ps at the slow corner,
-# so they are given that rather than the 705 ps of the common budget.
-if {$::env(DESIGN_NAME) eq "kn_data_issue"} {
-  set_input_delay {*}$io_args -max 118 [get_ports {lock_set_i* lock_way_i*}]
-  set_input_delay {*}$io_args -max 244 [get_ports lock_valid_i*]
 }

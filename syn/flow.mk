@@ -120,7 +120,7 @@ kn_data_bank_CLOCK_REPORT := syn/kn_data_bank_clock.tcl
 
 # Modules reported inside the kn_data synthesis
 kn_data_UNIT_PREFIXES := kn_data_bank g_bank[0].u_bank/ kn_data_issue u_issue/ \
-  kn_data_port u_port/ kn_data_read u_read/ kn_fill_merge u_merge/ kn_rsp_fifo u_rsp.u_rsp_fifo/ \
+  kn_data_port u_port/ kn_data_read u_read/ kn_fill_merge u_merge/ kn_data_rsp u_rsp/ \
   kn_amo_alu u_alu/
 
 # The behavioral RAMs and the macro models are for simulation only, so they are
@@ -151,7 +151,11 @@ syn_env = KN_UNIT=$(call block_module,$(1)) KN_SIZE=$(2) \
   KN_TOP_PARAMS="$(subst $$,\$$,$(call syn_block_params,$(1),$(2)))" \
   KN_HIERARCHICAL=$(if $(and $(filter $(1),$(HIERARCHICAL_UNITS)),$(if $(call syn_parent,$(1)),,1)),1,0) \
   KN_MACRO_BLOCK=$(if $(filter $(1),$(MACRO_BLOCKS)),1,0) \
-  KN_BLOCKS="$(call syn_parent,$(1))"
+  KN_BLOCKS="$(call syn_parent,$(1))" \
+  KN_KEEP_MODULES="$(call syn_kept_blocks,$(1))"
+# The modules of a parent's blocks, which its hierarchical synthesis keeps
+syn_kept_blocks = $(if $(and $(filter $(1),$(HIERARCHICAL_UNITS)),$(if $(call syn_parent,$(1)),,1)), \
+  $(sort $(foreach block,$($(1)_BLOCKS),$(call block_module,$(block)))))
 syn_variant = $(2)$(if $(call syn_parent,$(1)),_blocks)
 syn_results = $(SYN_BUILD)/$(1)/results/asap7/$(call block_module,$(1))/$(call syn_variant,$(1),$(2))
 syn_reports = $(SYN_BUILD)/$(1)/reports/asap7/$(call block_module,$(1))/$(call syn_variant,$(1),$(2))

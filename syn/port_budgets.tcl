@@ -13,24 +13,12 @@ set ::env(DESIGN_NAME) $parent
 read_sdc $::env(KN_SDC)
 set sta_recovery_removal_checks_enabled 0
 
-# Registers of the parent's own logic, which lies in its top module
-set parent_q {}
-set parent_d {}
-foreach pin [all_registers -output_pins] {
-  set name [get_full_name $pin]
-  if {[string first / $name] == [string last / $name]} {
-    dict set parent_q $name 1
-  }
-}
-foreach pin [all_registers -data_pins] {
-  set name [get_full_name $pin]
-  if {[string first / $name] == [string last / $name]} {
-    dict set parent_d $name 1
-  }
-}
-
-# Instances of the blocks, found by the module they were synthesized from
+# Instances of the blocks, found by the module they were synthesized from.
+# Every block must be a module of its own in the netlist, or its logic would
+# count as the parent's.
 set instances {}
+set block_of {}
+set found {}
 foreach cell [get_cells *] {
   if {![get_property $cell is_hierarchical]} {
     continue
@@ -38,88 +26,134 @@ foreach cell [get_cells *] {
   regsub {\$.*} [get_property $cell ref_name] {} module
   if {$module in $::env(KN_BLOCKS)} {
     lappend instances $cell $module
+    dict set block_of [get_full_name $cell] $module
+    dict set found $module 1
   }
 }
-if {[llength $instances] == 0} {
-  puts stderr "error: no block instance in $parent"
-  exit 1
+foreach module $::env(KN_BLOCKS) {
+  if {![dict exists $found $module]} {
+    puts stderr "error: $module has no instance of its own in the netlist of $parent"
+    exit 1
+  }
 }
 
-proc leaf_pins {net direction} {
+# Register pins anywhere in the parent, its blocks included. RAM macros count
+# as registers.
+set register_cell {}
+set register_q {}
+set register_d {}
+foreach cell [all_registers -cells] {
+  dict set register_cell [get_full_name $cell] 1
+}
+foreach pin [all_registers -output_pins] {
+  dict set register_q [get_full_name $pin] 1
+}
+foreach pin [all_registers -data_pins] {
+  dict set register_d [get_full_name $pin] 1
+}
+
+# Block instance that holds a leaf pin, or {} for the parent's own logic,
+# which includes the parent's kept submodules
+proc owner {name} {
+  global block_of
+  set top [lindex [split $name /] 0]
+  if {[string first / $name] != [string last / $name] && [dict exists $block_of $top]} {
+    return $top
+  }
+  return {}
+}
+
+# Leaf pins and parent ports on the net of a pin, across the hierarchy
+proc connected {pin direction} {
   set pins {}
-  foreach pin [get_pins -quiet -of_objects $net] {
-    if {![get_property $pin is_hierarchical] && [get_property $pin direction] eq $direction} {
+  set iterator [$pin connected_pin_iterator]
+  while {[$iterator has_next]} {
+    set other [$iterator next]
+    if {[get_property $other is_port]} {
+      # A parent input drives the net and a parent output is a load of it
+      if {[get_property $other direction] ne $direction} {
+        lappend pins $other
+      }
+    } elseif {![get_property $other is_hierarchical] && [get_property $other direction] eq $direction} {
+      lappend pins $other
+    }
+  }
+  $iterator finish
+  return $pins
+}
+
+proc cell_pins {cell direction} {
+  set pins {}
+  foreach pin [get_pins -of_objects $cell] {
+    if {[get_property $pin direction] eq $direction} {
       lappend pins $pin
     }
   }
   return $pins
 }
 
-proc other_pins {net direction} {
-  set pins {}
-  foreach pin [get_pins -quiet -of_objects $net] {
-    if {[get_property $pin is_hierarchical] && [get_property $pin direction] eq $direction} {
-      lappend pins $pin
-    }
-  }
-  return $pins
-}
-
-# Walk the parent's top module from a block port net, against the signal
-# (upstream, from an input) or with it (downstream, from an output). The port
-# qualifies when every path ends at one of the parent's register pins in
-# ends, with no port, block or kept submodule on the way. The walk gives up
-# past a limit of nets.
-proc reaches_only_registers {net upstream ends} {
+# Walk from a pin of block instance $block against the signal (upstream, from
+# an input) or with it (downstream, from an output) and return whether every
+# path ends at a register of the parent, or at a register of another block
+# that sits at that block's port with at most buffers and inverters between,
+# and which blocks those were. Any other end (a port of the parent, logic of
+# another block, a way back into the same block, the reset or clock pin of a
+# register) disqualifies the port and is given as the reason.
+proc walk {pin block upstream} {
+  global walked register_cell block_of
   if {$upstream} {
-    set near output
-    set far input
+    upvar #0 register_q ends
   } else {
-    set near input
-    set far output
+    upvar #0 register_d ends
   }
-  set frontier [list $net]
-  set seen {}
-  while {[llength $frontier] > 0} {
-    set net [lindex $frontier 0]
-    set frontier [lrange $frontier 1 end]
-    set name [get_full_name $net]
-    if {[dict exists $seen $name]} {
-      continue
-    }
-    dict set seen $name 1
-    if {[dict size $seen] > 400} {
-      return 0
-    }
-    if {[llength [get_ports -quiet -of_objects $net]] > 0 || [llength [other_pins $net $near]] > 0} {
-      return 0
-    }
-    foreach pin [leaf_pins $net $near] {
-      if {[dict exists $ends [get_full_name $pin]]} {
-        continue
-      }
-      foreach next [get_pins -of_objects [get_cells -of_objects $pin]] {
-        if {[get_property $next direction] eq $far} {
-          lappend frontier [get_nets -of_objects $next]
+  set name [get_full_name $pin]
+  set key "$block $upstream $name"
+  if {[dict exists $walked $key]} {
+    return [dict get $walked $key]
+  }
+  if {[get_property $pin is_port]} {
+    set result [list 0 {} "a port of the parent ($name)"]
+    dict set walked $key $result
+    return $result
+  }
+  set holder [owner $name]
+  set cell [get_cells -of_objects $pin]
+  if {$holder eq $block} {
+    set result [list 0 {} "a way back into the block ($name)"]
+  } elseif {[dict exists $ends $name]} {
+    set result [list 1 [expr {$holder eq {} ? "parent" : [dict get $block_of $holder]}] {}]
+  } elseif {[dict exists $register_cell [get_full_name $cell]]} {
+    set result [list 0 {} "a register pin that is not data ($name)"]
+  } elseif {$holder ne {} && !([get_property $cell is_buffer] || [get_property $cell is_inverter])} {
+    set result [list 0 {} "logic of [dict get $block_of $holder] ($name)"]
+  } else {
+    set result [list 1 {} {}]
+    set sources {}
+    foreach next [cell_pins $cell [expr {$upstream ? "input" : "output"}]] {
+      foreach far [connected $next [expr {$upstream ? "output" : "input"}]] {
+        if {$holder ne {} && ([get_property $far is_port] || [owner [get_full_name $far]] ne $holder)} {
+          set result [list 0 {} "a path through [dict get $block_of $holder] ($name)"]
+          break
         }
+        lassign [walk $far $block $upstream] ok reached reason
+        if {!$ok} {
+          set result [list 0 {} $reason]
+          break
+        }
+        set sources [lsort -unique [concat $sources $reached]]
+      }
+      if {![lindex $result 0]} {
+        break
       }
     }
+    if {[lindex $result 0]} {
+      set result [list 1 $sources {}]
+    }
   }
-  return 1
+  dict set walked $key $result
+  return $result
 }
-
-# A block input is driven from the parent's registers when its fan-in reaches
-# only their outputs, and a block output feeds them when its fan-out ends only
-# at their data pins
-proc from_registers {net} {
-  global parent_q
-  return [reaches_only_registers $net 1 $parent_q]
-}
-
-proc to_registers {net} {
-  global parent_d
-  return [reaches_only_registers $net 0 $parent_d]
-}
+set walked {}
 
 proc max_arrival {pin} {
   return [expr {max([get_property $pin arrival_max_rise], [get_property $pin arrival_max_fall])}]
@@ -129,8 +163,10 @@ set ports {}
 
 # Per port of each block, over every bit and every instance: an input keeps
 # the latest arrival, an output the earliest required time of its loads
+# outside the block
 foreach {cell module} $instances {
-  set prefix "[get_full_name $cell]/"
+  set instance [get_full_name $cell]
+  set prefix "$instance/"
   foreach pin [get_pins -of_objects $cell] {
     set direction [get_property $pin direction]
     regsub {\[[0-9]+\]$} [string range [get_full_name $pin] [string length $prefix] end] {} port
@@ -139,26 +175,43 @@ foreach {cell module} $instances {
       continue
     }
     if {![dict exists $ports $key]} {
-      dict set ports $key [list $direction 1 0.0 $period]
+      dict set ports $key [list $direction 1 0.0 $period {} {}]
     }
-    lassign [dict get $ports $key] direction ok arrival required
-    set net [get_nets -quiet -of_objects $pin]
-    if {$net eq {}} {
-      continue
-    }
+    lassign [dict get $ports $key] direction ok arrival required sources reason
     if {$direction eq "input"} {
-      set drivers [leaf_pins $net output]
-      if {!$ok || [llength $drivers] != 1 || ![from_registers $net]} {
-        set ok 0
-      } else {
-        set arrival [expr {max($arrival, [max_arrival [lindex $drivers 0]])}]
+      set drivers [connected $pin output]
+      if {[llength $drivers] == 0} {
+        continue
       }
+      if {[llength $drivers] != 1} {
+        puts stderr "error: [llength $drivers] drivers of [get_full_name $pin]"
+        exit 1
+      }
+      set driver [lindex $drivers 0]
+      if {![get_property $driver is_port]} {
+        set arrival [expr {max($arrival, [max_arrival $driver])}]
+      }
+      lassign [walk $driver $instance 1] bit_ok reached bit_reason
     } else {
-      set loads [leaf_pins $net input]
-      if {!$ok || [llength $loads] == 0 || ![to_registers $net]} {
-        set ok 0
-      } else {
-        foreach load $loads {
+      set loads {}
+      foreach load [connected $pin input] {
+        if {[get_property $load is_port] || [owner [get_full_name $load]] ne $instance} {
+          lappend loads $load
+        }
+      }
+      if {[llength $loads] == 0} {
+        if {$ok} {
+          set ok 0
+          set reason "no load outside the block on [get_full_name $pin]"
+        }
+        dict set ports $key [list $direction $ok $arrival $required $sources $reason]
+        continue
+      }
+      set bit_ok 1
+      set reached {}
+      set bit_reason {}
+      foreach load $loads {
+        if {![get_property $load is_port]} {
           foreach edge {rise fall} {
             set slack [get_property $load slack_max_$edge]
             if {$slack ne "INF"} {
@@ -167,26 +220,50 @@ foreach {cell module} $instances {
           }
         }
       }
+      foreach load $loads {
+        lassign [walk $load $instance 0] load_ok load_reached load_reason
+        if {!$load_ok} {
+          set bit_ok 0
+          set bit_reason $load_reason
+          break
+        }
+        set reached [concat $reached $load_reached]
+      }
     }
-    dict set ports $key [list $direction $ok $arrival $required]
+    if {$ok && !$bit_ok} {
+      set ok 0
+      set reason $bit_reason
+    }
+    set sources [lsort -unique [concat $sources $reached]]
+    dict set ports $key [list $direction $ok $arrival $required $sources $reason]
   }
 }
 
 set table [open $::env(KN_OUTPUT) w]
 puts $table "# Generated by syn/port_budgets.tcl from the netlist of $::env(KN_SOURCE)."
-puts $table "# Do not edit. Block, port, direction and the measured time in ps: the"
-puts $table "# latest arrival at an input that the parent drives from its registers, and"
-puts $table "# the delay behind an output that feeds the parent's registers (the period"
-puts $table "# less the earliest required time), both at the slow corner without wires."
+puts $table "# Do not edit. Block, port, direction, the measured time in ps and the"
+puts $table "# registers that the parent's logic connects the port to (parent, or a block"
+puts $table "# whose register sits at its port). The time is the latest arrival at an"
+puts $table "# input and the delay behind an output (the period less the earliest required"
+puts $table "# time), both at the slow corner without wires between the blocks."
 puts $table "set port_budget_$parent {"
 set measured 0
 foreach key [lsort [dict keys $ports]] {
-  lassign [dict get $ports $key] direction ok arrival required
-  if {!$ok || ($direction eq "output" && $required >= $period)} {
+  lassign [dict get $ports $key] direction ok arrival required sources reason
+  set value [expr {$direction eq "input" ? $arrival : $period - $required}]
+  if {$ok && $direction eq "output" && $required >= $period} {
+    set ok 0
+    set reason "no timed load"
+  }
+  if {$ok && [llength $sources] == 0} {
+    set ok 0
+    set reason "driven by constants only"
+  }
+  if {!$ok} {
+    puts [format "not measured: %s %s %s (%.1f): %s" {*}$key $direction $value $reason]
     continue
   }
-  set value [expr {$direction eq "input" ? $arrival : $period - $required}]
-  puts $table [format "  %s %s %.1f" $key $direction $value]
+  puts $table [format "  %s %s %.1f %s" $key $direction $value [join $sources ,]]
   incr measured
 }
 puts $table "}"

@@ -64,19 +64,19 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 | not run on the current RTL | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 | 808.9 / 1,241.8 (second run; the first missed hold by 0.3 and 4.3 ps) | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
 | `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 | 782.5 / 1,242.6 (second run; the first missed hold by 0.2 ps at BC) | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 392.7 | not signed off: global routing on M2 to M5 had not converged after more than an hour (about 18,000 congestion entries after 30 extra iterations) when the run was stopped; after clock tree synthesis the setup estimate was 60.6 ps at WC | not reached | not reached | stopped in global routing after 75 min, 1.4 GB so far |
-| `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 904.0 | 841.6 / 893.4 (M2-M7) | 0.0 / 0.0 | 0, 0 | 21 min, 3.3 GB |
-| `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 642.2 | 547.8 / 764.6 (M2-M7) | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
-| `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 488.2 | 313.9 / 649.6 (M2-M7) | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
-| `kn_atomic` | part of `kn_tagpipe`: exclusive monitors and their T3 match register | 29,775 (0) | 471.0 | not run on the current RTL | | | |
-| `kn_repl` | part of `kn_tagpipe`: partition table, counters, stash quotas and victim choice | 36,853 (5) | 115.7 | not run on the current RTL | | | |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 606.8 | not signed off: global routing on M2 to M5 had not converged after more than an hour (about 18,000 congestion entries after 30 extra iterations) when the run was stopped; after clock tree synthesis the setup estimate was 60.6 ps at WC | not reached | not reached | stopped in global routing after 75 min, 1.4 GB so far |
+| `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 | 841.6 / 893.4 (M2-M7) | 0.0 / 0.0 | 0, 0 | 21 min, 3.3 GB |
+| `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 | 547.8 / 764.6 (M2-M7) | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
+| `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 | 313.9 / 649.6 (M2-M7) | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
+| `kn_atomic` | part of `kn_tagpipe`: exclusive monitors and their T3 match register | 29,775 (0) | 408.1 | not run on the current RTL | | | |
+| `kn_repl` | part of `kn_tagpipe`: partition table, counters, stash quotas and victim choice | 36,853 (5) | -29.3 (known issue) | not run on the current RTL | | | |
 | `kn_mem_wb` | part of `kn_mem`: write-back data entries, data RAM, W beat, forward copies | 5,997 (9) | 786.0 | 670.1 / 1,200.5 (M2-M7, pins on two layers per edge) | 26.0 / 3.3 | 0, 0 | 23 min, 4.6 GB |
 | `kn_mem_trk` | part of `kn_mem`: write tracking, issue and read-port pick, AW queue with RAM copies, B | 29,863 (2) | 204.2 | not run on the current RTL | | | |
 | `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 | 1,006.5 / 1,453.4 | 3.3 / 14.8 | 0, 0 | 56 min, 3.6 GB |
 | `kn_data_bank` | part of `kn_data`: one bank with its queue, command register and row register | 27,128 (48) | 609.1 | not signed off yet: the third run, the first with the registered row, met setup by 1.8 ps at WC after the repair of clock tree synthesis (the earlier runs had `rdata_o` at -170.6 ps there) and hold by 20 ps after 3,426 hold buffers, and was in global routing with congestion iterations when it was stopped | not reached | not reached | stopped in global routing |
-| `kn_data_issue` | part of `kn_data`: bank issue | 2,535 (0) | 45.6 | 22.2 / 513.4 | 32.8 / 29.3 | 0, 0 | 8 min, 1.9 GB |
-| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 471.8 | 134.6 / 498.5 (third run; pins on M4 and M5) | 44.6 / 32.7 | 0, 0 | 47 min, 10.3 GB |
-| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 285.9 | 50.6 / 677.0 (pins on two layers per edge, the first kn_data budget table) | 29.6 / 21.3 | 0, 0 | 30 min, 8.5 GB |
+| `kn_data_issue` | part of `kn_data`: bank issue | 2,535 (0) | 85.1 | 22.2 / 513.4 (earlier budgets) | 32.8 / 29.3 | 0, 0 | 8 min, 1.9 GB |
+| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 507.9 | 134.6 / 498.5 (third run; pins on M4 and M5) | 44.6 / 32.7 | 0, 0 | 47 min, 10.3 GB |
+| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 51.9 | 50.6 / 677.0 (pins on two layers per edge, earlier budgets) | 29.6 / 21.3 | 0, 0 | 30 min, 8.5 GB |
 | `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 | not run | | | |
 | `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 | not run | | | |
 | `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,358 (11) | 499.7 | not signed off: its first run on the current RTL was stopped in global routing with congestion iterations | | | |
@@ -102,14 +102,14 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 Timing and synthesis
 - At the layout size on the current RTL (`make synth UNIT=kn_top SIZE=layout`, which runs `make synth-buffered SIZE=layout` after it; Yosys and the per-unit timing about an hour, buffering 10 min at 3.6 GB) kn_top is 1,063,655 cells with 576 macros. Every path within the slew limit meets 2.35 ns, the worst by 302.4 ps. Over all paths the worst is -409.4 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered. With those nets buffered (`repair_design` before placement, no wire RC and no timing repair) every path of the design meets: the worst has 247.7 ps, inside kn_rob of a kn_dist port (`chain_slot_q` to `pick_slot_q`, depth 53), every path between slice-0 units has 335.5 ps or more (from kn_maint 1,321.7 ps, from kn_tagpipe 679.8 ps) and every path between kn_dist parts 700.8 ps or more. On the RTL of commit 96c09ec the same run had -143.0 ps on the way power-down path and -101.3 ps on 256 endpoints inside kn_rob (*Knighton-LLC design review*, sections "Timing of the way power-down path" and "Timing of the reorder buffer start path").
 - The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On the RTL of commit 96c09ec the design was 10,941,131 cells with 11,424 macros and 19.67 mm2, every path within the slew limit met by 38.6 ps, and after buffering the power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Both paths are removed in the current RTL and meet at the layout size as above, but the full-size figures are not measured.
-- Each unit and block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<unit> SIZE=layout`). As mapped inside the layout-size kn_top, kn_mshr_cam has the least (119.9 ps). The unit slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit (kn_repl's unchanged victim path measured between -90.6 and +115.7 ps across RTL variants while the stash compare was built).
+- Each unit and block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<unit> SIZE=layout`), except kn_repl, which misses by 29.3 ps under the port budgets measured in kn_tagpipe (below). As mapped inside the layout-size kn_top, kn_mshr_cam has the least (119.9 ps). The unit slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit (kn_repl's unchanged victim path measured between -90.6 and +115.7 ps across RTL variants while the stash compare was built).
 
 Layout
 - Of the 25 layout blocks (table above), 14 are signed off: kn_mshr_list, kn_mshr_issue, kn_mem_wb, kn_mem_stat, kn_data_issue, kn_data_read and kn_data_port on the current RTL and configuration (kn_mem_wb and kn_data_read with pins on two layers per edge, the configuration of their runs, and kn_mem_wb on M2 to M7, because the parent list of kn_mem still named kn_mem_wr then), and kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_dist_rsp and kn_dist_rsp_ack on their current RTL but routed on M2 to M7 before blocks were limited to M2 to M5 for their parents (kn_tp_commit with hold met at exactly 0.0 ps). kn_ingress was signed off on a netlist before its pick change and needed 16 GB, and it has not run again. kn_mshr_list and kn_mshr_issue missed hold by 0.2 to 4.3 ps in their first runs, after the routed wires took some of the repaired hold, and passed in their second runs once the hold repair aimed 20 ps above zero (`HOLD_SLACK_MARGIN`). kn_tp_array (first run) and kn_data_bank (third run) were stopped in global routing, both with congestion on M2 to M5, and kn_dist_port (first run) was stopped in global routing with congestion iterations as well. The others have not been laid out on their current RTL: kn_mshr_cam, kn_mem_trk, kn_atomic, kn_repl, kn_data_rsp, kn_fill_merge and kn_dist_port_io. kn_data_bank failed twice before its row was registered (hold at the macros' write data pins after the macro placer spread them, then all 576 `rdata_o` outputs at -170.6 ps under the 1,280 ps budget that the registered row has now removed).
 - Layout run time here is set mostly by the load of the shared machine: in the logs of `make pnr UNIT=kn_mem_stat` and `UNIT=kn_data_port` detailed routing took most of the time (kn_mem_stat 38 of 56 minutes), and the router got 0.36 to 0.52 of one core with three threads at a load of 22 to 65 on eight cores. Every OpenROAD step now runs with three threads (`NUM_CORES`), where the flow took every core before. Router memory grows with the routed die area (kn_data_port on its 125 um pin-bound die reached 6.3 GB at 20% of the first pass). Pins on two layers per edge would shrink the pin-bound dies about threefold, but in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so pins stay on M4 and M5 (*Synthesis and layout*, "Run time of a layout").
 - Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
 - A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop; its first run then failed removal by 0.3 ps at a flop that sees the clock at 166 ps. In kn_mshr_list, kn_mshr_issue and kn_mem_wb the hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay was the closest path (-0.2 and -4.3 ps before the 20 ps hold margin, 3.3 ps in kn_mem_wb).
-- Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/) exist for kn_data only; kn_tagpipe's have not been measured. For five kn_data ports (`rd_i`, `rd_valid_i`, `wdata_i` of kn_data_read and `lock_set_i`, `lock_way_i` of kn_data_issue) the SDC sets both the generated table's budget, which adds 235 ps for the wires between blocks, and a hand-written budget measured in the same synthesis without that allowance; the hand-written one comes later and wins, and so do the hand-written `row_i`, fill-queue and `lock_valid_i` budgets, which no table covers. One mechanism should set them all. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
+- Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/, *Synthesis and layout*, "Constraints") cover kn_data and kn_tagpipe. A block port gets the time measured in the parent plus 235 ps for the wires when the parent's logic connects it only to registers of the parent or to registers that sit at another block's port. A port whose path runs through logic of another block keeps the common 705 ps, because that block's own build does not hold its logic to the time measured in the parent. This drops the former figures of `issue_rec_o` of kn_data_issue and `slot_wb_i` of kn_data_read, and it leaves the bank commands from kn_data_issue through kn_data_port into kn_data_bank timed whole only in the kn_data and kn_top syntheses (kn_data_port's `read_row_i` arrives at 1,435.6 ps in kn_data against its 705 ps budget). Under these budgets kn_repl misses by 29.3 ps on its victim path from `entry_t3_i` to `way_t3_o` (`make synth UNIT=kn_repl SIZE=layout`), because that path has less slack in the kn_tagpipe synthesis than the two wire allowances it crosses. Outputs of kn_atomic, kn_repl, kn_replay_q, kn_tp_array and kn_tp_errors that feed the T2 and T3 logic of kn_tagpipe now have budgets tighter than 705 ps. kn_data_issue and kn_data_read were signed off under the earlier budgets and have not been laid out with these. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
 - `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each of the 13 new or changed blocks passes alone on the current RTL (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl, kn_atomic, kn_tp_array, kn_dist_port and kn_dist_port_io), and `make gls` over all 25 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL of commit 96c09ec (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
 
 Verification
