@@ -755,11 +755,12 @@ own build does not hold that logic to the time it has in the parent.
   command registers of the four banks, which decode the way into way
   enables, and the rest of the record into the access stage register. It had
   334 ps, the logic behind it in the ``kn_data`` synthesis without wires.
-  That figure leaves out ``kn_data_port``, whose own build gives
-  ``read_row_i`` and ``read_way_i`` the common 705 ps although they arrive
-  at 1,435.6 ps in the same synthesis, and the second crossing of wires on
-  the way to the banks. For this path only the ``kn_data`` synthesis and
-  ``kn_top`` time the whole. ``kn_data_issue`` meets the clock with the
+  That figure counts the select of ``kn_data_port`` as that synthesis maps
+  it, while the block's own build gives ``read_row_i`` and ``read_way_i``
+  the common 705 ps although they arrive at up to 1,435.6 ps in the same
+  synthesis, and it has no room for the two crossings of wires on the
+  path. For this path only the ``kn_data`` synthesis and ``kn_top`` time
+  the whole. ``kn_data_issue`` meets the clock with the
   common budget, by 85.1 ps on a path from ``head_op_i`` to
   ``issue_rec_o``.
 * ``slot_wb_i`` of ``kn_data_read``. ``kn_fill_merge`` drives it from its
@@ -880,7 +881,14 @@ common budget: ports of the parent itself, which ``kn_top``
 times whole, and ports whose path runs through logic of another block,
 such as the bank commands from ``kn_data_issue`` through ``kn_data_port``
 into ``kn_data_bank``. ``make port-budgets`` prints each of them with the
-reason and the time it has in the parent.
+reason and the time it has in the parent. For the second kind that time can
+be far from the common budget. In the ``kn_data`` synthesis the command
+inputs of ``kn_data_bank`` (``wdata_i``, ``way_i``, ``row_i``, ``write_i``
+and ``access_i``) arrive at 1,599.8 to 1,827.6 ps and those of
+``kn_data_port`` from ``kn_data_issue`` at up to 1,444.7 ps, against the
+705 ps that the builds of these blocks assume. Such paths are timed whole
+only in the parent's synthesis (171.8 ps of worst slack for ``kn_data``,
+without wires between its blocks), in ``kn_top`` and in the parent's layout.
 
 .. list-table:: Worst slack of each block with the budgets (make synth UNIT=<block> SIZE=layout)
    :header-rows: 1

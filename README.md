@@ -109,7 +109,7 @@ Layout
 - Layout run time here is set mostly by the load of the shared machine: in the logs of `make pnr UNIT=kn_mem_stat` and `UNIT=kn_data_port` detailed routing took most of the time (kn_mem_stat 38 of 56 minutes), and the router got 0.36 to 0.52 of one core with three threads at a load of 22 to 65 on eight cores. Every OpenROAD step now runs with three threads (`NUM_CORES`), where the flow took every core before. Router memory grows with the routed die area (kn_data_port on its 125 um pin-bound die reached 6.3 GB at 20% of the first pass). Pins on two layers per edge would shrink the pin-bound dies about threefold, but in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so pins stay on M4 and M5 (*Synthesis and layout*, "Run time of a layout").
 - Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
 - A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop; its first run then failed removal by 0.3 ps at a flop that sees the clock at 166 ps. In kn_mshr_list, kn_mshr_issue and kn_mem_wb the hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay was the closest path (-0.2 and -4.3 ps before the 20 ps hold margin, 3.3 ps in kn_mem_wb).
-- Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/, *Synthesis and layout*, "Constraints") cover kn_data and kn_tagpipe. A block port gets the time measured in the parent plus 235 ps for the wires when the parent's logic connects it only to registers of the parent or to registers that sit at another block's port. A port whose path runs through logic of another block keeps the common 705 ps, because that block's own build does not hold its logic to the time measured in the parent. This drops the former figures of `issue_rec_o` of kn_data_issue and `slot_wb_i` of kn_data_read, and it leaves the bank commands from kn_data_issue through kn_data_port into kn_data_bank timed whole only in the kn_data and kn_top syntheses (kn_data_port's `read_row_i` arrives at 1,435.6 ps in kn_data against its 705 ps budget). Under these budgets kn_repl misses by 29.3 ps on its victim path from `entry_t3_i` to `way_t3_o` (`make synth UNIT=kn_repl SIZE=layout`), because that path has less slack in the kn_tagpipe synthesis than the two wire allowances it crosses. Outputs of kn_atomic, kn_repl, kn_replay_q, kn_tp_array and kn_tp_errors that feed the T2 and T3 logic of kn_tagpipe now have budgets tighter than 705 ps. kn_data_issue and kn_data_read were signed off under the earlier budgets and have not been laid out with these. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
+- Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/, *Synthesis and layout*, "Constraints") cover kn_data and kn_tagpipe. A block port gets the time measured in the parent plus 235 ps for the wires when the parent's logic connects it only to registers of the parent or to registers that sit at another block's port. A port whose path runs through logic of another block keeps the common 705 ps, because that block's own build does not hold its logic to the time measured in the parent. This drops the former figures of `issue_rec_o` of kn_data_issue and `slot_wb_i` of kn_data_read. It also leaves the bank commands from kn_data_issue through kn_data_port into kn_data_bank timed whole only in the kn_data and kn_top syntheses and the parent's layout: in kn_data the command inputs of kn_data_bank arrive at up to 1,827.6 ps and `read_row_i` of kn_data_port at 1,435.4 ps, against the 705 ps that the blocks' own builds assume. Under these budgets kn_repl misses by 29.3 ps on its victim path from `entry_t3_i` to `way_t3_o` (`make synth UNIT=kn_repl SIZE=layout`), because that path has less slack in the kn_tagpipe synthesis than the two wire allowances it crosses. Outputs of kn_atomic, kn_repl, kn_replay_q, kn_tp_array and kn_tp_errors that feed the T2 and T3 logic of kn_tagpipe now have budgets tighter than 705 ps. kn_data_issue and kn_data_read were signed off under the earlier budgets and have not been laid out with these. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
 - `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each of the 13 new or changed blocks passes alone on the current RTL (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl, kn_atomic, kn_tp_array, kn_dist_port and kn_dist_port_io), and `make gls` over all 25 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL of commit 96c09ec (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
 
 Verification
