@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from mshr_mem_env import LINE_BYTES, RESP_SLVERR, Env, Op
+from mshr_mem_env import LINE_BYTES, NUM_MSHRS, RESP_SLVERR, Env, Op
 import kn_cases
 
 SEEDS = kn_cases.load("unit_mshr_mem")["seeds"]
@@ -133,6 +133,115 @@ async def test_fill_error_full_secondaries(dut):
     rd = env.read(a)
     await env.drain()
     assert rd.answer[0] == 0
+    env.check_memory()
+
+
+def check_inval_turns(env, what):
+    """Fill-error invalidations against *Knighton-LLC microarchitecture*,
+    section "Misses, fills and evictions": the waiting entries are offered in turn, so no entry
+    waits behind more than 63 others.
+
+    An entry waits from the failed merge end that the fill merge reports.
+    Every failure gets exactly one offer of its entry before the entry
+    retires. Each offer must be the first waiting entry after the index of
+    the offer before it, counting up and wrapping at 64. An entry whose merge
+    ended in the two cycles before the offer may or may not be in that pick
+    yet, so it is not counted as passed over. Returns the most offers of other
+    entries that one entry waited behind and the most entries waiting at one
+    offer.
+    """
+    offers = sorted(env.inval_log)
+    fails = sorted(env.failed_merge_log)
+    assert len(offers) == len(fails), f"{what}: {len(offers)} invalidations offered for {len(fails)} failed fills"
+
+    # The offer and retirement of each failure
+    offer_of = {}
+    for cycle, idx in fails:
+        offer = next((o for o in offers if o[0] > cycle and o[2] == idx and o not in offer_of.values()), None)
+        assert offer is not None, f"{what}: MSHR {idx} failed at cycle {cycle} and was never offered"
+        offer_of[(cycle, idx)] = offer
+        retired = next((c for c, i in env.retire_log if i == idx and c > cycle), None)
+        assert retired is not None and retired > offer[1], (
+            f"{what}: MSHR {idx} failed at cycle {cycle}, offered at {offer[0]} to {offer[1]}, "
+            f"retired at {retired}")
+
+    # The pick order
+    most_waiting = 0
+    previous = None
+    for start, _, idx in offers:
+        waiting = sorted(entry for (cycle, entry), offer in offer_of.items()
+                         if cycle < start - 2 and offer[0] >= start)
+        most_waiting = max(most_waiting, len(waiting))
+        if previous is not None:
+            passed = [entry for entry in waiting
+                      if (entry - previous - 1) % NUM_MSHRS < (idx - previous - 1) % NUM_MSHRS]
+            assert not passed, (f"{what}: MSHR {idx} offered at cycle {start} after MSHR {previous}, "
+                                f"passing over waiting entries {passed}")
+        previous = idx
+
+    # The wait of each entry, in offers of others
+    most_behind = 0
+    for (cycle, idx), offer in offer_of.items():
+        between = [o[2] for o in offers if cycle < o[0] < offer[0]]
+        assert len(between) <= NUM_MSHRS - 1, f"{what}: MSHR {idx} waited behind {len(between)} others"
+        repeated = sorted({i for i in between if between.count(i) > 1})
+        assert not repeated, (f"{what}: MSHR {idx}, failed at cycle {cycle}, waited while "
+                              f"entries {repeated} were offered twice")
+        most_behind = max(most_behind, len(between))
+    return most_behind, most_waiting
+
+
+@cocotb.test()
+async def test_fill_errors_round_robin(dut):
+    """Design review "Found during design" case 3: several MSHRs whose fills
+    fail again and again while ingress is slow to take their invalidations.
+
+    Twelve lines answer every read with SLVERR and each is read again as soon
+    as its read is answered, so the entries of low index fail again while
+    others still wait for their invalidation. Ingress first takes each
+    invalidation in the third cycle of its offer, as in the review case, and
+    then at random one cycle in four with a slow fill merge."""
+    env = Env(dut, seed=SEEDS["test_fill_errors_round_robin"], rd_latency=6, wr_latency=10, num_lines=16)
+    await env.start()
+    failing = env.lines[:12]
+    env.mem.error_lines.update(failing)
+    stop = []
+
+    async def keep_failing(line):
+        while not stop:
+            op = env.read(line)
+            while op.answer is None:
+                await RisingEdge(dut.clk)
+            assert op.answer[0] == RESP_SLVERR, f"read of failing line {line:#x}: response {op.answer[0]}"
+
+    for phase, (accept_cycle, ready_rate, pop_rate) in enumerate(((3, 1.0, 1.0), (None, 0.25, 0.6))):
+        env.inval_accept_cycle = accept_cycle
+        env.inval_ready_rate = ready_rate
+        env.pop_rate = pop_rate
+        env.inval_log.clear()
+        env.failed_merge_log.clear()
+        env.retire_log.clear()
+        stop.clear()
+        drivers = [cocotb.start_soon(keep_failing(line)) for line in failing]
+        await cycles(env, 3000)
+        stop.append(True)
+        for driver in drivers:
+            await driver
+        await env.drain()
+        what = f"phase {phase}"
+        most_behind, most_waiting = check_inval_turns(env, what)
+        entries = {idx for _, idx in env.failed_merge_log}
+        dut._log.info("%s: %d failed fills on %d entries, at most %d entries waiting at a pick, "
+                      "at most %d offers of others before an entry's own", what, len(env.failed_merge_log),
+                      len(entries), most_waiting, most_behind)
+        assert len(entries) >= 8 and most_waiting >= 4, f"{what}: too little contention to test the pick"
+        assert any(kind == 4 for kind, _ in env.err_events), "read errors not logged"
+
+    # The lines read good again
+    env.mem.error_lines.clear()
+    for line in failing:
+        env.read(line)
+    await env.drain()
     env.check_memory()
 
 

@@ -177,7 +177,13 @@ class Env:
         self.done_queue = collections.deque()
         # Ingress
         self.inval_ready_rate = 1.0
+        # When set, ingress takes each invalidation in this cycle of its offer
+        # instead of at random
+        self.inval_accept_cycle = None
+        self.inval_offer_age = 0
         self.inval_done_due = []
+        self.inval_log = []
+        self.failed_merge_log = []
         self.errors = []
         self.err_events = []
         self.fill_log = []
@@ -350,11 +356,16 @@ class Env:
             self._wake("fill")
         if self.sig("trk_freed") or self.sig("wb_freed"):
             self._wake("write")
+        if self.sig("inval_valid"):
+            self.inval_offer_age += 1
         if self.sig("inval_valid") and self.sig("inval_ready"):
             idx = self.sig("inval_mshr")
             assert self.sig("inval_op") == 9 and self.sig("inval_by_way") == 1
             assert idx in self.mshr and self.sig("inval_line") == self.mshr[idx]["line"]
+            assert self.sig("inval_way") == self.mshr[idx]["way"], f"invalidation of MSHR {idx} names another way"
             self.inval_done_due.append((self.cycle + 5, idx))
+            self.inval_log.append((self.cycle - self.inval_offer_age + 1, self.cycle, idx))
+            self.inval_offer_age = 0
         if self.sig("err_valid") and self.sig("err_ready"):
             self.err_events.append((self.sig("err_kind"), self.sig("err_line")))
 
@@ -511,7 +522,8 @@ class Env:
         assert idx not in self.mshr, f"allocation index {idx} is in use"
         d.alloc.value = 1
         d.alloc_line.value = line
-        d.alloc_way.value = self.rng.randrange(16)
+        way = self.rng.randrange(16)
+        d.alloc_way.value = way
         d.alloc_no_alloc.value = int(op.no_alloc)
         d.alloc_part.value = op.part
         d.alloc_fwd.value = int(fwd)
@@ -520,7 +532,7 @@ class Env:
         d.alloc_wr_reserved.value = int(reserve)
         entry = {"line": line, "count": 1, "no_alloc": op.no_alloc, "wr_reserved": reserve,
                  "fail": (line in self.mem.error_lines) and not fwd, "ops": [], "alloc": self.cycle,
-                 "fwd": fwd}
+                 "fwd": fwd, "way": way}
         self.mshr_history.append(entry)
         if reserve:
             wb, trk = self.sig("wb_idx_t4"), self.sig("trk_idx_t4")
@@ -575,9 +587,12 @@ class Env:
             }
         # Bank writes finish in the order the lists closed
         if self.done_queue and self.cycle >= self.done_queue[0][0]:
-            _, resp = self.done_queue.popleft()
+            _, resp, idx = self.done_queue.popleft()
             d.merge_done.value = 1
             d.merge_err.value = int(resp != RESP_OKAY)
+            # A failed no-allocate entry retires without an invalidation
+            if resp != RESP_OKAY and not self.mshr[idx]["no_alloc"]:
+                self.failed_merge_log.append((self.cycle, idx))
         merge = self.merge
         closing = False
         if merge is not None and self.sig("sec_valid"):
@@ -618,7 +633,7 @@ class Env:
     def _close(self, merge, entry):
         last_due = self.done_queue[-1][0] if self.done_queue else 0
         wait = self.rng.randint(*self.bank_wait)
-        self.done_queue.append((max(self.cycle + wait, last_due + 1), merge["resp"]))
+        self.done_queue.append((max(self.cycle + wait, last_due + 1), merge["resp"], merge["idx"]))
         info = merge["info"]
         if info["no_alloc"]:
             if info["wr_reserved"]:
@@ -640,7 +655,10 @@ class Env:
 
     def _ingress_a(self):
         d = self.dut
-        d.inval_ready.value = int(self.rng.random() < self.inval_ready_rate)
+        if self.inval_accept_cycle is None:
+            d.inval_ready.value = int(self.rng.random() < self.inval_ready_rate)
+        else:
+            d.inval_ready.value = int(self.inval_offer_age >= self.inval_accept_cycle - 1)
         for due in list(self.inval_done_due):
             if self.cycle >= due[0]:
                 self.inval_done_due.remove(due)

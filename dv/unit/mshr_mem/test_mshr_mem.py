@@ -13,6 +13,7 @@ SCENARIOS = [
     "test_forward_during_w",
     "test_write_arounds_then_read",
     "test_fill_error_full_secondaries",
+    "test_fill_errors_round_robin",
     "test_secondary_at_fill",
     "test_random_mix",
     "test_reuse_period",
