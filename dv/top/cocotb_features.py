@@ -3,7 +3,8 @@
 import cocotb
 
 import kn_cases
-from model import AtomicOp, Burst, Resp, user
+from model import AtomicOp, Burst, Resp, initial_line, user
+from model.config import LINE_SHIFT
 from top import coverage, errlog
 from top.cocotb_corner import _evict_set
 from top.cocotb_perf import replay_backstop
@@ -548,6 +549,96 @@ async def evicted_uncorrectable_granule(dut):
     read = await port.read(addr)
     assert read.resp == [Resp.OKAY]
     await tb.finish()
+
+
+async def dirty_uncorrectable_line(tb, slice_index, set_index, high_addr, granule):
+    """A line of the set written in full, so dirty in way 0 of the fresh set,
+    with a double-bit flip in one granule. Its address is near high_addr, so
+    that ERR_LOG_ADDR_HI of its records is not zero."""
+    addr = tb.cfg.lines_in_set(slice_index, set_index, 1, first_tag=tb.cfg.tag_of(high_addr))[0]
+    assert addr >> 32, f"line {addr:#x} does not reach ERR_LOG_ADDR_HI"
+    await arm_ecc(tb, slice_index, granule=granule, double=True, bit0=5, bit1=33)
+    await tb.ports[0].write_line(addr, random_line(tb.rng))
+    assert not await tb.regs.read_field("ECC_INJECT", "arm"), f"the flip into {addr:#x} was not applied"
+    tb.model.inject_ecc(addr, granule, bits=2)
+    return addr
+
+
+@cocotb.test()
+async def uncorrectable_line_logged_address(dut):
+    """Fourth review case 9: the logged address of the uncorrectable data
+    record of a clean and of a victim read.
+
+    In every slice two dirty lines carry a double-bit flip. A clean by range
+    of the first and then the eviction of the second by misses to its set
+    read each row, and every record they log must name the line itself, with
+    PA[47:6] in ERR_LOG_ADDR_HI and ERR_LOG_ADDR_LO, the slice, set, way 0 and
+    the flipped granule. Memory must get each line with that granule's
+    strobes cleared (*Knighton-LLC interface*, sections "ECC at the ports" and
+    "Error counters and error log"). How many records the clean logs is
+    checked by ``clean_uncorrectable_counted_once``.
+    """
+    tb = KnTb(dut)
+    await tb.start()
+    regs = tb.regs
+    defs = regs.defs
+    clean_records = []
+    for slice_index in range(tb.cfg.num_slices):
+        cleaned = await dirty_uncorrectable_line(tb, slice_index, 0xB5, 0xC3A5_6000_0000, granule=3)
+        evicted = await dirty_uncorrectable_line(tb, slice_index, 0x4A, 0xA70F_4400_0000, granule=6)
+        errlog.check_records(await errlog.pop_records(regs), [], "full-line writes")
+
+        # Clean by range
+        await tb.maintenance(defs["KN_MAINT_OP_CLEAN"], defs["KN_MAINT_SCOPE_RANGE"], base=cleaned, lines=1)
+        records = await errlog.pop_records(regs)
+        expected = errlog.line_record(tb.cfg, regs, "DATA_UNCORR", cleaned, granule=3)
+        assert records, f"clean of line {cleaned:#x}: no record logged"
+        errlog.check_records(records, [expected] * len(records), f"clean of line {cleaned:#x}")
+        clean_records.append(len(records))
+        check_written_without_granule(tb, cleaned, 3)
+
+        # Eviction by misses that insert at RRPV 0
+        for item in await _evict_set(tb, slice_index, 0x4A, tb.ports[0], tag=0x1_5000):
+            await item.wait()
+        await tb.drain()
+        expected = errlog.line_record(tb.cfg, regs, "DATA_UNCORR", evicted, granule=6)
+        errlog.check_records(await errlog.pop_records(regs), [expected], f"eviction of line {evicted:#x}")
+        check_written_without_granule(tb, evicted, 6)
+        tb.model.lost_granules(evicted, tb.memory_line)
+    tb.checks["clean_records_per_slice"] = clean_records
+    await tb.finish()
+
+
+@cocotb.test()
+async def clean_uncorrectable_counted_once(dut):
+    """A clean by range of a dirty line with a double-bit granule, with no
+    other traffic and the scrubber off, is one access that reads the row, so
+    it counts one DATA_UNCORR event and logs one record (*Knighton-LLC
+    interface*, sections "ECC at the ports" and "Error counters and error
+    log")."""
+    tb = KnTb(dut)
+    await tb.start()
+    regs = tb.regs
+    defs = regs.defs
+    for slice_index in range(tb.cfg.num_slices):
+        addr = await dirty_uncorrectable_line(tb, slice_index, 0x3C, 0x5E21_0000_0000, granule=1)
+        before = await errlog.counters(regs)
+        await tb.maintenance(defs["KN_MAINT_OP_CLEAN"], defs["KN_MAINT_SCOPE_RANGE"], base=addr, lines=1)
+        events = errlog.counted(before, await errlog.counters(regs))
+        expected = errlog.line_record(tb.cfg, regs, "DATA_UNCORR", addr, granule=1)
+        errlog.check_records(await errlog.pop_records(regs), [expected], f"clean of line {addr:#x}")
+        assert events == dict(errlog.NO_EVENTS, DATA_UNCORR=1), f"clean of line {addr:#x}: error events {events}"
+    await tb.finish()
+
+
+def check_written_without_granule(tb, addr, granule):
+    """Memory holds the model's line with the failing granule's older bytes."""
+    written = tb.memory_line(addr)
+    expected = bytearray(tb.model.line_value(addr))
+    older = initial_line(tb.seed, addr >> LINE_SHIFT)
+    span = slice(granule * 8, granule * 8 + 8)
+    expected[span] = older[span]
+    assert written == bytes(expected), f"memory line {addr:#x} after its write-back"
 
 
 @cocotb.test()
