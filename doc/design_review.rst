@@ -4,7 +4,7 @@ Knighton-LLC design review
 
 The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. They walked concrete cases through it, recomputed its budgets, and reported only faults they could demonstrate. Every finding of the two reviews was fixed in the plan, and no requirement was relaxed. The fixes are described in *Knighton-LLC microarchitecture* and their visible effects in *Knighton-LLC interface*. None of the tests in the last column had been written when the plan was fixed. Later reviews of the RTL and the findings of design work use the same tables.
 
-The state column says whether a finding is fixed, open (with the reason) or not a fault, and "no test" where no test places the case. The last column names each covering test by its pytest name, the unit tests in the form ``test_<file>[<case>]``, and *Knighton-LLC verification plan*, section "Tests", gives what each test checks, its size and the target that runs it. The result of every named test in the CI run is in *Knighton-LLC verification plan*, section "Tests", and the figures of the performance tests are in its section "Performance". Of the named tests only ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` is marked as an expected failure, and the mark is strict, for the open case 12 of the review of the one-record MSHR repair lookup.
+The state column says whether a finding is fixed, open (with the reason) or not a fault, and "no test" where no test places the case. The last column names each covering test by its pytest name, the unit tests in the form ``test_<file>[<case>]``, and *Knighton-LLC verification plan*, section "Tests", gives what each test checks, its size and the target that runs it. The result of every named test in the CI run is in *Knighton-LLC verification plan*, section "Tests", and the figures of the performance tests are in its section "Performance". Of the named tests two are marked as expected failures, and both marks are strict: ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` for the open case 12 of the review of the one-record MSHR repair lookup, and ``test_clean_uncorrectable_counted_once`` for the open case 9 found during design.
 
 First review
 ============
@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and is open.
 
 .. list-table::
    :header-rows: 1
@@ -199,8 +199,8 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - Four MSHRs whose fills fail while ingress takes three cycles to accept each fill-error invalidation. The invalidations were offered lowest index first, so entry 3 waited forever while entries 0 to 2 failed again and again.
      - hang
      - Waiting invalidations are offered round-robin.
-     - fixed; no test
-     - No test runs kn_mshr with an ingress slower than two cycles per invalidation, so the round-robin pick is not exercised against the fault. The ``mshr`` retire proof of ``make formal`` assumes an invalidation taken within 2 cycles, which ``kn_slice_chk.a_inval_accept`` asserts in every top-level test and ``test_ingress[test_inval_bound]`` checks at ingress.
+     - fixed
+     - ``test_mshr_mem[test_fill_errors_round_robin]`` (twelve lines whose fills fail again as soon as their entries retire, with ingress taking each invalidation in the third cycle of its offer and then one cycle in four at random; every failure is offered once before its entry retires, each offer is the first waiting entry after the one offered before it, and no entry waits while another is offered twice). On a copy of the RTL whose invalidation arbiter never moves its pointer, so that the lowest index always goes first, it fails through ``kn_mshr_chk.a_bounded_retirement`` (MSHR 11 not retired 469 cycles after its fill), while ``test_mshr_mem[test_fill_error_full_secondaries]`` passes there. The ``mshr`` retire proof of ``make formal`` assumes an invalidation taken within 2 cycles, which ``kn_slice_chk.a_inval_accept`` asserts in every top-level test and ``test_ingress[test_inval_bound]`` checks at ingress.
    * - 4
      - A memory that holds its AR, AW and W ready high. The memory master popped its request queues on ready alone, so empty queues were popped and requests were lost or repeated.
      - lost request
@@ -231,6 +231,12 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - Waits for an MSHR, a write-back entry or a tracking entry are levels taken from the free counts, and a waiter is woken while the free entries outnumber the older waiters for the resource. The line and set causes are woken by events, and a push takes the events of its own cycle and the two before it, which covers the time since the T2 lookup.
      - fixed
      - the pipeline Murphi model (``make model``); ``test_tagpipe_models[mshr_wake_after_fill]`` (the miss swept across every offset from the fill)
+   * - 9
+     - A clean by range of one dirty line whose granule has a double-bit error, with no other traffic and the scrubber off. The tag pipe marks the clean as a victim read so that its record takes the line from the memory write, and the bank issue then reads the row twice, once as a victim read and once as the clean. ERR_CNT_DATA_UNCORR counts two events and the log holds two equal records, where *Knighton-LLC interface*, section "ECC at the ports", gives one event for the one access. A single-bit error is counted twice in the same way, and each such clean costs one extra bank read.
+     - wrong register value
+     - None yet. The bank issue should give a clean no victim phase of its own.
+     - open
+     - ``test_clean_uncorrectable_counted_once``, marked as a strict expected failure. Both records name the line correctly (``test_uncorrectable_line_logged_address``).
 
 Review of the pipelined data path and the table changes
 =======================================================
@@ -357,8 +363,8 @@ A fourth review walked the RTL changes made after the third review against *Knig
      - The error record of a victim read or a clean takes the low bits of its line from the operation's set. If that set differed from the line's own set bits, the record would name another line.
      - wrong register value
      - None needed. T4 builds the data line from the tag and the set of the operation, or takes the operation's line, and the set is always the low bits of that line.
-     - not a fault; no test
-     - found by reading only. ``test_data[test_err_record_line]`` checks the line of a read's record only, and no test reads the logged address of a victim read or a clean.
+     - not a fault
+     - ``test_uncorrectable_line_logged_address`` (in both slices a clean by range and an eviction of dirty lines with a double-bit granule, each record read over APB with ERR_LOG_ADDR equal to the line's PA[47:6], ERR_LOG_ADDR_HI not zero, and slice, set, way and granule checked). The clean logs each record twice, which is case 9 of "Found during design".
 
 Review of the one-record MSHR repair lookup
 ===========================================

@@ -222,7 +222,7 @@ The entries of these partitions are rewritten under traffic. A request in flight
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 425 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 428 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -240,12 +240,12 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - ``make test`` (CI)
    * - unit tests
      - ``dv/unit``
-     - 176
+     - 177
      - the unit sizes listed below
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 89
+     - 91
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -259,14 +259,14 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 414 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
+``make test`` runs ``pytest -m "not full" dv``, which is 417 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
 
 Sizes
 -----
 
 The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 request ports (1 core port), 2 slices and 256 sets per slice, and it is what CI runs (``make test`` and ``make coverage``). The full build has 10 request ports (8 core ports), 16 slices and 2,048 sets per slice. Tests marked ``full`` run on it with ``make test-full``, one at a time and outside CI, because its Verilator model alone takes longer to build than the CI budget allows. A full-size test runs the cocotb test of the layout test with the same name and keeps its results in ``build/<test>_full/``.
 
-``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 89 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
+``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 91 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
 
 .. list-table::
    :header-rows: 1
@@ -297,7 +297,7 @@ The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 r
      - ``test_exclusive_read_sets_monitor``, ``test_exclusive_read_failed_fill_sets_no_monitor``, ``test_exclusive_cleared_by_performed_access``, ``test_exclusive_failed_write_clears_nothing``, ``test_exclusive_tag_rejected_write_clears_nothing``, ``test_exclusive_write_merged_into_failed_fill_clears_nothing``, ``test_exclusive_least_recently_set_replaced``, ``test_exclusive_pair_in_two_slices``, ``test_power_way_down_up_every_port``
      - none
    * - ``test_features.py``
-     - ``test_exclusive_pairs``, ``test_exclusive_race``, ``test_atomics_every_operation``, ``test_atomics_racing_adds``, ``test_atomics_malformed``, ``test_atomics_and_exclusives_racing_range_flush``, ``test_stash_allocation_and_quota``, ``test_stash_to_pending_miss_with_secondaries``, ``test_partition_quota_and_counters``, ``test_quota_back_to_back``, ``test_quota_shrink_mask_move``, ``test_partition_mask_shrunk_under_traffic``, ``test_regulator_isolation``, ``test_partition_isolation``, ``test_partial_write_uncorrectable``, ``test_evicted_uncorrectable_granule``, ``test_tag_double_pending``, ``test_tag_single_hit_way_during_fill``, ``test_ecc_scrubber_corrects``, ``test_clean_with_backpressure``, ``test_maint_invalidate_drops_dirty_lines``, ``test_maint_under_traffic``, ``test_maint_walk_internal_share``, ``test_power_down_under_traffic``, ``test_atomics_reserved_opcodes``, ``test_regulator_throttles_beside_hits``
+     - ``test_exclusive_pairs``, ``test_exclusive_race``, ``test_atomics_every_operation``, ``test_atomics_racing_adds``, ``test_atomics_malformed``, ``test_atomics_and_exclusives_racing_range_flush``, ``test_stash_allocation_and_quota``, ``test_stash_to_pending_miss_with_secondaries``, ``test_partition_quota_and_counters``, ``test_quota_back_to_back``, ``test_quota_shrink_mask_move``, ``test_partition_mask_shrunk_under_traffic``, ``test_regulator_isolation``, ``test_partition_isolation``, ``test_partial_write_uncorrectable``, ``test_evicted_uncorrectable_granule``, ``test_uncorrectable_line_logged_address``, ``test_clean_uncorrectable_counted_once``, ``test_tag_double_pending``, ``test_tag_single_hit_way_during_fill``, ``test_ecc_scrubber_corrects``, ``test_clean_with_backpressure``, ``test_maint_invalidate_drops_dirty_lines``, ``test_maint_under_traffic``, ``test_maint_walk_internal_share``, ``test_power_down_under_traffic``, ``test_atomics_reserved_opcodes``, ``test_regulator_throttles_beside_hits``
      - none
    * - ``test_perf.py``
      - ``test_read_hits``, ``test_hit_mix_strobed``, ``test_full_line_write_stream``, ``test_miss_stream_clean``, ``test_miss_stream_clean_with_hits``, ``test_miss_stream_dirty``, ``test_hit_latency``, ``test_dirty_evictions_in_flight``, ``test_misses_in_flight``
@@ -441,7 +441,7 @@ The same-ID bursts started only when the worker of the all-feature test was free
 Top-level tests
 ---------------
 
-Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 87 layout-size tests passed in the ``make coverage`` run named under Status.
+Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 87 layout-size tests passed in the ``make coverage`` run named under Status. ``test_uncorrectable_line_logged_address`` and ``test_clean_uncorrectable_counted_once`` came after that run and have run on their own, with the results in their rows.
 
 .. list-table::
    :header-rows: 1
@@ -699,6 +699,14 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - design review case 7: a line with a double-bit granule is evicted, memory keeps its old bytes in that granule, and a read of the line is OKAY
      - passed
+   * - ``test_uncorrectable_line_logged_address``
+     - layout
+     - fourth review case 9: in each slice two lines written in full (dirty, way 0 of a fresh set) take a double-bit flip; a clean by range of the first and an eviction of the second by 16 misses to its set each log only DATA_UNCORR records that name the line (ERR_LOG_ADDR_HI and ERR_LOG_ADDR_LO equal to PA[47:6], with the high half not zero) with its slice, set, way 0 and the flipped granule, the eviction exactly one; memory gets each line with the flipped granule's older bytes
+     - passed
+   * - ``test_clean_uncorrectable_counted_once``
+     - layout
+     - a clean by range of a dirty line with a double-bit granule, with no other traffic and the scrubber off, counts one DATA_UNCORR event and logs one record, in each slice (case 9 found during design)
+     - expected failure (strict): the clean reads the row twice and logs two equal records
    * - ``test_tag_double_pending``
      - layout
      - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY; the flip is checked as applied (ECC_INJECT.ARM reads 0), one to four uncorrectable tag events with records of the right slice, set and way 0, IRQ_STATUS.UNCORR set, no other counter moved, and the line reads back with the merged writes
@@ -819,7 +827,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the ``make coverage`` run named under Status, 175 of the 176 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the ``make coverage`` run named under Status, 175 of the 176 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_mshr_mem[test_fill_errors_round_robin]`` came after that run and passed on its own.
 
 .. list-table::
    :header-rows: 1
@@ -1076,6 +1084,10 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_mshr_mem[test_fill_error_full_secondaries]``
      - as above
      - a SLVERR fill with eight requesters and more queued: every requester gets SLVERR, the error is logged, the next read is good
+     - passed
+   * - ``test_mshr_mem[test_fill_errors_round_robin]``
+     - as above
+     - twelve lines whose fills fail, each read again as soon as it is answered, so that low entries fail again while others wait; ingress takes each invalidation in the third cycle of its offer, then one cycle in four at random with a fill merge that pops at 0.6. Every failure gets one offer naming its way before its entry retires, each offer is the first waiting entry after the previous offer's index (an entry that failed in the two cycles before is not yet counted), and no entry waits while another is offered twice, which keeps every wait within the 63 others of *Knighton-LLC microarchitecture*. At least 8 entries must fail and 4 wait at once. Run on its own with pytest, it gave 763 and 609 failed fills on 12 entries, with at most 7 and 11 entries waiting and at most 11 and 10 offers before an entry's own
      - passed
    * - ``test_mshr_mem[test_secondary_at_fill]``
      - as above
