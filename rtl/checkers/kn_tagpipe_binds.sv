@@ -39,7 +39,11 @@ bind kn_tagpipe kn_tagpipe_chk #(
     .mon_port                      (u_atomic.port_q),
     .mon_id                        (u_atomic.id_q),
     .mon_line                      (u_atomic.line_q),
-    .mon_pair_match_t4             (u_atomic.pair_t4)
+    .mon_pair_match_t4             (u_atomic.pair_t4),
+    .entry_t3_decide               (repl_entry),
+    .entry_t3_repl                 (u_repl.entry_t3),
+    .rrip_t3_decide                (repl_rrip),
+    .rrip_t3_repl                  (u_repl.rrip_t3)
 );
 
 bind kn_tp_array kn_tp_array_chk u_kn_tp_array_chk (
@@ -56,7 +60,7 @@ bind kn_tp_array kn_tp_array_chk u_kn_tp_array_chk (
 bind kn_repl kn_repl_chk u_kn_repl_chk (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
-    .entry_t3_i           (entry_t3_i),
+    .entry_t3_i           (entry_t3),
     .part_t3_i            (part_t3_i),
     .way_mask_t3_i        (way_mask_t3_i),
     .alloc_ways_i         (alloc_ways_i),

@@ -60,7 +60,13 @@ module kn_tagpipe_chk
     input logic [KN_EXCL_MONS-1:0][KN_LINE_W-1:0] mon_line,
 
     // Valid monitors of the pair of the update in the T4 slot
-    input logic [KN_EXCL_MONS-1:0] mon_pair_match_t4
+    input logic [KN_EXCL_MONS-1:0] mon_pair_match_t4,
+
+    // T3 entries and RRPVs as corrected for the decision and inside kn_repl
+    input kn_tp_entry_t [     KN_WAYS-1:0] entry_t3_decide,
+    input kn_tp_entry_t [     KN_WAYS-1:0] entry_t3_repl,
+    input logic         [KN_TP_RRIP_W-1:0] rrip_t3_decide,
+    input logic         [KN_TP_RRIP_W-1:0] rrip_t3_repl
 );
 
   // Checks stay off while the tag RAMs are cleared after reset
@@ -291,6 +297,12 @@ module kn_tagpipe_chk
   a_monitor_one_per_pair :
   assert property (@(posedge clk_i) disable iff (check_off) $onehot0(mon_pair_match_t4))
   else $error("pair %0h holds more than one monitor", mon_pair_t4);
+
+  // kn_repl applies the T4 writes to its own copy of the T3 entries, which
+  // must match the copy that the decision reads
+  a_repl_entries_match_decision :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      t3_valid_q |-> (entry_t3_repl == entry_t3_decide) && (rrip_t3_repl == rrip_t3_decide));
 
   a_fill_inval_never_replays :
   assert property (@(posedge clk_i) disable iff (check_off)

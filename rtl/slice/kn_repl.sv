@@ -32,9 +32,16 @@ module kn_repl
     output logic [           1:0]      at_quota_t2_o,
     output logic                       above_quota_t2_o,
 
-    // Victim choice in T3
+    // Victim choice in T3. The entries and RRPVs come as looked up in T2,
+    // and we apply the tag and RRIP writes of the operation in T4 here, so
+    // that the choice starts from registers of the parent.
     input  kn_tp_entry_t [     KN_WAYS-1:0] entry_t3_i,
+    input  kn_tp_entry_t [     KN_WAYS-1:0] entry_t4_i,
+    input  logic         [     KN_WAYS-1:0] tag_we_t4_i,
+    input  logic         [     KN_WAYS-1:0] way_off_t3_i,
     input  logic         [KN_TP_RRIP_W-1:0] rrip_t3_i,
+    input  logic                            rrip_we_t4_i,
+    input  logic         [KN_TP_RRIP_W-1:0] rrip_t4_i,
     input  logic         [   KN_PART_W-1:0] part_t3_i,
     input  logic         [     KN_WAYS-1:0] way_mask_t3_i,
     input  logic         [     KN_WAYS-1:0] alloc_ways_i,
@@ -359,12 +366,27 @@ module kn_repl
   logic [KN_WAY_W-1:0] alloc_way;
   logic [KN_WAY_W-1:0] evict_way;
 
+  // Entries and RRPVs after the writes of T4, as kn_tp_correct forms them
+  kn_tp_entry_t [KN_WAYS-1:0] entry_t3;
+  logic [KN_TP_RRIP_W-1:0] rrip_t3;
+
   always_comb begin
     for (int unsigned way = 0; way < KN_WAYS; way++) begin
-      valid[way] = entry_t3_i[way].valid;
-      dirty[way] = entry_t3_i[way].dirty;
-      own[way]   = entry_t3_i[way].valid && (entry_t3_i[way].part == part_t3_i);
-      rrpv[way]  = rrip_t3_i[way*KN_RRPV_W+:KN_RRPV_W];
+      entry_t3[way] = tag_we_t4_i[way] ? entry_t4_i[way] : entry_t3_i[way];
+      if (way_off_t3_i[way]) begin
+        entry_t3[way] = '0;
+      end
+    end
+  end
+
+  assign rrip_t3 = rrip_we_t4_i ? rrip_t4_i : rrip_t3_i;
+
+  always_comb begin
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      valid[way] = entry_t3[way].valid;
+      dirty[way] = entry_t3[way].dirty;
+      own[way]   = entry_t3[way].valid && (entry_t3[way].part == part_t3_i);
+      rrpv[way]  = rrip_t3[way*KN_RRPV_W+:KN_RRPV_W];
     end
   end
 
@@ -431,7 +453,7 @@ module kn_repl
   // Aging of the candidates, and the insertion value in the allocated way
   // (way 0 when there is no candidate, where nothing reads it)
   always_comb begin
-    rrip_t3_o = rrip_t3_i;
+    rrip_t3_o = rrip_t3;
     for (int unsigned way = 0; way < KN_WAYS; way++) begin
       if (alloc_first[way] || ((way == 0) && (alloc_first == '0))) begin
         rrip_t3_o[way*KN_RRPV_W+:KN_RRPV_W] = insert_rrpv_t3_i;

@@ -29,41 +29,46 @@ set port_budget_kn_tagpipe {
   kn_atomic same_line_t4_i input 106.7 parent
   kn_atomic same_line_t4_t2_i input 357.2 parent
   kn_atomic set_t4_i input 97.6 parent
-  kn_repl above_quota_t2_o output 19.5 parent
+  kn_repl above_quota_t2_o output 19.0 parent
   kn_repl above_quota_t3_i input 103.0 parent
   kn_repl alloc_t3_o output 559.7 parent
-  kn_repl alloc_ways_i input 100.3 parent
-  kn_repl at_quota_t2_o output 20.3 parent
-  kn_repl at_quota_t3_i input 166.7 parent
+  kn_repl alloc_ways_i input 100.8 parent
+  kn_repl at_quota_t2_o output 20.1 parent
+  kn_repl at_quota_t3_i input 182.7 parent
   kn_repl count_part_t4_i input 128.2 parent
-  kn_repl entry_t3_i input 383.8 parent
-  kn_repl evict_t3_o output 557.9 parent
-  kn_repl hit_t4_i input 105.1 parent
-  kn_repl insert_rrpv_t3_i input 106.8 parent
-  kn_repl miss_t4_i input 111.0 parent
-  kn_repl need_clean_t3_i input 144.9 parent
-  kn_repl occ_dec0_part_t4_i input 118.7 parent
-  kn_repl occ_dec0_t4_i input 112.7 parent
-  kn_repl occ_dec1_part_t4_i input 106.3 parent
-  kn_repl occ_dec1_t4_i input 108.8 parent
-  kn_repl occ_inc_part_t4_i input 124.9 parent
-  kn_repl occ_inc_t4_i input 128.5 parent
+  kn_repl entry_t3_i input 105.9 parent
+  kn_repl entry_t4_i input 114.6 parent
+  kn_repl evict_t3_o output 559.5 parent
+  kn_repl hit_t4_i input 110.7 parent
+  kn_repl insert_rrpv_t3_i input 106.9 parent
+  kn_repl miss_t4_i input 105.4 parent
+  kn_repl need_clean_t3_i input 146.0 parent
+  kn_repl occ_dec0_part_t4_i input 121.6 parent
+  kn_repl occ_dec0_t4_i input 118.6 parent
+  kn_repl occ_dec1_part_t4_i input 114.9 parent
+  kn_repl occ_dec1_t4_i input 118.6 parent
+  kn_repl occ_inc_part_t4_i input 124.8 parent
+  kn_repl occ_inc_t4_i input 137.0 parent
   kn_repl part_rd_row_t1_o output 18.3 parent
-  kn_repl part_t3_i input 110.5 parent
-  kn_repl pend_alloc_t2_i input 320.6 parent
-  kn_repl pending_t3_i input 135.8 parent
-  kn_repl pwr_down_i input 100.3 parent
-  kn_repl quota_t2_i input 108.7 parent
-  kn_repl rrip_t3_i input 248.6 parent
-  kn_repl rrip_t3_o output 120.2 parent
-  kn_repl stash_dec0_part_t4_i input 106.3 parent
-  kn_repl stash_dec0_t4_i input 108.8 parent
-  kn_repl stash_dec1_part_t4_i input 125.2 parent
-  kn_repl stash_dec1_t4_i input 108.8 parent
-  kn_repl stash_full_t3_o output 820.8 parent
-  kn_repl stash_inc_part_t4_i input 125.2 parent
-  kn_repl stash_inc_t4_i input 112.7 parent
-  kn_repl way_mask_t3_i input 104.7 parent
+  kn_repl part_t3_i input 112.0 parent
+  kn_repl pend_alloc_t2_i input 320.1 parent
+  kn_repl pending_t3_i input 139.2 parent
+  kn_repl pwr_down_i input 102.2 parent
+  kn_repl quota_t2_i input 108.3 parent
+  kn_repl rrip_t3_i input 104.4 parent
+  kn_repl rrip_t3_o output 124.6 parent
+  kn_repl rrip_t4_i input 112.2 parent
+  kn_repl rrip_we_t4_i input 130.5 parent
+  kn_repl stash_dec0_part_t4_i input 108.8 parent
+  kn_repl stash_dec0_t4_i input 114.9 parent
+  kn_repl stash_dec1_part_t4_i input 116.1 parent
+  kn_repl stash_dec1_t4_i input 118.4 parent
+  kn_repl stash_full_t3_o output 820.4 parent
+  kn_repl stash_inc_part_t4_i input 124.0 parent
+  kn_repl stash_inc_t4_i input 115.3 parent
+  kn_repl tag_we_t4_i input 190.4 parent
+  kn_repl way_mask_t3_i input 103.5 parent
+  kn_repl way_off_t3_i input 111.6 parent
   kn_repl way_t3_o output 735.5 parent
   kn_replay_q backstop_count_o output 75.7 parent
   kn_replay_q flight_slot_o output 729.9 parent
