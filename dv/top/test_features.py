@@ -75,8 +75,6 @@ def test_uncorrectable_line_logged_address():
     run_top("cocotb_features", "uncorrectable_line_logged_address", "layout")
 
 
-@pytest.mark.xfail(strict=True, reason="a clean of a dirty line reads its row twice, as a victim read "
-                   "and then as the clean, so an uncorrectable granule is counted and logged twice")
 def test_clean_uncorrectable_counted_once():
     run_top("cocotb_features", "clean_uncorrectable_counted_once", "layout")
 

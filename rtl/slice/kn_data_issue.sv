@@ -104,12 +104,15 @@ module kn_data_issue
     logic    asks_fix;
   } need_t;
 
-  // A hit that evicts a victim first reads the victim, then runs as itself
+  // A hit that evicts a victim first reads the victim, then runs as itself.
+  // A clean carries the victim flag for the line of its records, but its own
+  // read already takes the line to the write-back buffer, so it has no victim
+  // phase.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic need_t op_needs(input kn_data_op_t op, input logic victim_done);
     need_t need;
     need = '0;
-    need.victim_phase = op.victim && !victim_done && (op.dop != KN_DOP_VICTIM);
+    need.victim_phase = op.victim && !victim_done && !(op.dop inside {KN_DOP_VICTIM, KN_DOP_CLEAN});
     need.dop = need.victim_phase ? KN_DOP_VICTIM : op.dop;
     unique case (need.dop)
       KN_DOP_READ: begin

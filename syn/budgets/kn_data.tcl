@@ -5,35 +5,35 @@
 # input and the delay behind an output (the period less the earliest required
 # time), both at the slow corner without wires between the blocks.
 set port_budget_kn_data {
-  kn_data_bank fill_set_i input 145.4 kn_fill_merge
-  kn_data_bank fill_way_i input 134.4 kn_fill_merge
-  kn_data_issue busy_next_i input 290.1 parent
-  kn_data_issue busy_now_i input 223.0 parent
-  kn_data_issue err_room_i input 343.8 kn_data_read,parent
-  kn_data_issue fix_room_i input 389.7 kn_data_read,parent
-  kn_data_issue fix_set_i input 105.2 kn_data_read
+  kn_data_bank fill_set_i input 147.2 kn_fill_merge
+  kn_data_bank fill_way_i input 135.9 kn_fill_merge
+  kn_data_issue busy_next_i input 292.6 parent
+  kn_data_issue busy_now_i input 221.4 parent
+  kn_data_issue err_room_i input 365.9 kn_data_read,parent
+  kn_data_issue fix_room_i input 389.3 kn_data_read,parent
+  kn_data_issue fix_set_i input 100.7 kn_data_read
   kn_data_issue fix_valid_i input 135.8 kn_data_read
   kn_data_issue fix_way_i input 100.6 kn_data_read
-  kn_data_issue issue_bank_o output 82.2 parent
-  kn_data_issue issue_full_o output 62.8 parent
-  kn_data_issue lock_set_i input 116.8 parent
+  kn_data_issue issue_bank_o output 77.5 parent
+  kn_data_issue issue_full_o output 66.7 parent
+  kn_data_issue lock_set_i input 117.9 parent
   kn_data_issue lock_valid_i input 237.4 parent
-  kn_data_issue lock_way_i input 113.6 parent
+  kn_data_issue lock_way_i input 114.1 parent
   kn_data_issue slot_head_i input 216.7 kn_fill_merge
-  kn_data_issue slot_set_i input 145.4 kn_fill_merge
-  kn_data_issue slot_starved_i input 137.9 kn_fill_merge
-  kn_data_issue slot_way_i input 134.4 kn_fill_merge
+  kn_data_issue slot_set_i input 147.2 kn_fill_merge
+  kn_data_issue slot_starved_i input 144.3 kn_fill_merge
+  kn_data_issue slot_way_i input 135.9 kn_fill_merge
   kn_data_port full_i input 111.4 parent
-  kn_data_port full_valid_i input 130.1 parent
-  kn_data_port wr_i input 112.8 parent
+  kn_data_port full_valid_i input 106.5 parent
+  kn_data_port wr_i input 113.8 parent
   kn_data_port wr_valid_i input 121.5 parent
   kn_data_read data_o output 79.4 parent
   kn_data_read double_o output 76.0 parent
-  kn_data_read rd_i input 116.8 parent
+  kn_data_read rd_i input 117.9 parent
   kn_data_read rd_valid_i input 237.3 parent
   kn_data_read row_i input 411.0 kn_data_bank,parent
   kn_data_read slot_head_i input 216.7 kn_fill_merge
   kn_data_read wdata_i input 104.8 parent
-  kn_data_rsp merge_wait_i input 102.6 kn_fill_merge
+  kn_data_rsp merge_wait_i input 112.1 kn_fill_merge
   kn_data_rsp queue_count_i input 165.5 kn_data_bank
 }
