@@ -4,7 +4,7 @@ Knighton-LLC design review
 
 The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. They walked concrete cases through it, recomputed its budgets, and reported only faults they could demonstrate. Every finding of the two reviews was fixed in the plan, and no requirement was relaxed. The fixes are described in *Knighton-LLC microarchitecture* and their visible effects in *Knighton-LLC interface*. None of the tests in the last column had been written when the plan was fixed. Later reviews of the RTL and the findings of design work use the same tables.
 
-The state column says whether a finding is fixed, open (with the reason) or not a fault, and "no test" where no test places the case. The last column names each covering test by its pytest name, the unit tests in the form ``test_<file>[<case>]``, and *Knighton-LLC verification plan*, section "Tests", gives what each test checks, its size and the target that runs it. The result of every named test in the CI run is in *Knighton-LLC verification plan*, section "Tests", and the figures of the performance tests are in its section "Performance". Of the named tests two are marked as expected failures, and both marks are strict: ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` for the open case 12 of the review of the one-record MSHR repair lookup, and ``test_clean_uncorrectable_counted_once`` for the open case 9 found during design.
+The state column says whether a finding is fixed, open (with the reason) or not a fault, and "no test" where no test places the case. The last column names each covering test by its pytest name, the unit tests in the form ``test_<file>[<case>]``, and *Knighton-LLC verification plan*, section "Tests", gives what each test checks, its size and the target that runs it. The result of every named test in the CI run is in *Knighton-LLC verification plan*, section "Tests", and the figures of the performance tests are in its section "Performance". Of the named tests one is marked as an expected failure, and the mark is strict: ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` for the open case 12 of the review of the one-record MSHR repair lookup.
 
 First review
 ============
@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and is open.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and fixed.
 
 .. list-table::
    :header-rows: 1
@@ -234,9 +234,9 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
    * - 9
      - A clean by range of one dirty line whose granule has a double-bit error, with no other traffic and the scrubber off. The tag pipe marks the clean as a victim read so that its record takes the line from the memory write, and the bank issue then reads the row twice, once as a victim read and once as the clean. ERR_CNT_DATA_UNCORR counts two events and the log holds two equal records, where *Knighton-LLC interface*, section "ECC at the ports", gives one event for the one access. A single-bit error is counted twice in the same way, and each such clean costs one extra bank read.
      - wrong register value
-     - None yet. The bank issue should give a clean no victim phase of its own.
-     - open
-     - ``test_clean_uncorrectable_counted_once``, marked as a strict expected failure. Both records name the line correctly (``test_uncorrectable_line_logged_address``).
+     - A clean keeps the victim flag, which gives its records the line of the memory write, but the bank issue gives it no victim phase, because its own read already takes the line to the write-back buffer.
+     - fixed
+     - ``test_clean_uncorrectable_counted_once``, which failed before the fix with two events and two records and passes with it. Both records named the line correctly before the fix too (``test_uncorrectable_line_logged_address``).
 
 Review of the pipelined data path and the table changes
 =======================================================
@@ -743,6 +743,28 @@ A block laid out on its own gets the common port budgets of the unit SDC, 705 ps
      - The T3 register of the match (``match_t3_q``) is in ``kn_atomic``, reset like the control state because the T3 check is read from it, and the ports ``match_t2_o`` and ``match_t3_i`` are gone. The retirement inputs now end at flops of the block. The ports left without a flop inside the block (``excl_ok_t3_o``, ``pair_busy_t3_o``) are driven from the T4 record registers of ``kn_tagpipe`` through a few gates and meet the common budgets, so no port budget of its own is needed.
      - fixed
      - ``make synth UNIT=kn_atomic SIZE=layout``: 29,775 cells and 471.0 ps (29,973 cells and -246.1 ps before), worst path ``set_t4_i`` to ``excl_ok_t3_o`` at depth 10, and the retirement path to ``match_t3_q`` at 472.3 ps; ``make gls-run GLS_RUN_UNIT=kn_atomic``, whose wrapper now checks the T3 result, since the match no longer leaves the block; the exclusive and atomic tests of ``dv/unit/tagpipe`` and ``dv/top``
+
+Victim choice of kn_repl
+========================
+
+Once every block port that its parent drives through its own logic took the budget measured in the parent with the wire allowance (*Synthesis and layout*, section "Constraints"), ``kn_repl`` missed its own synthesis on the victim choice. The T3 entries reached it after ``kn_tp_correct`` had applied the tag writes of T4, and the corrected entries also fed the 64:1 selects of ``kn_tp_decide``, so they arrived late at a port with no flop on either side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 26 10 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - state
+     - covering test or run
+   * - 1
+     - ``make synth UNIT=kn_repl SIZE=layout`` with the measured budgets: ``entry_t3_i`` arrives at 383.8 ps plus the wire allowance, and the victim path to ``way_t3_o``, which has 735.5 ps of decision logic behind it in ``kn_tagpipe``, misses 2.35 ns by 29.3 ps.
+     - timing failure of a layout block
+     - ``kn_repl`` takes the registered T3 entries and RRPVs with the T4 tag and RRIP writes and the way-off vector, and forms the corrected entries itself. The logic is the same as in ``kn_tp_correct``, which keeps its copy for the decision. ``kn_tagpipe_chk.a_repl_entries_match_decision`` checks that both copies agree in every T3 cycle.
+     - fixed
+     - ``make synth UNIT=kn_repl SIZE=layout``: 37,428 cells and 60.5 ps (worst from ``tag_we_t4_i`` to ``way_t3_o``), with ``entry_t3_i`` now measured at 105.9 ps (``make port-budgets UNIT=kn_tagpipe``); ``dv/unit/tagpipe`` (48 passed and the strict expected failure) with the new assertion
 
 Paths across the data array blocks
 ==================================

@@ -706,7 +706,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_clean_uncorrectable_counted_once``
      - layout
      - a clean by range of a dirty line with a double-bit granule, with no other traffic and the scrubber off, counts one DATA_UNCORR event and logs one record, in each slice (case 9 found during design)
-     - expected failure (strict): the clean reads the row twice and logs two equal records
+     - passed on its own (``pytest dv/top/test_features.py``); before the fix of the bank issue it failed with two events and two equal records
    * - ``test_tag_double_pending``
      - layout
      - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY; the flip is checked as applied (ECC_INJECT.ARM reads 0), one to four uncorrectable tag events with records of the right slice, set and way 0, IRQ_STATUS.UNCORR set, no other counter moved, and the line reads back with the merged writes

@@ -119,7 +119,6 @@ Verification
 - The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`); `test_mshr_mem[test_repair_hold_reallocated]` places the reallocation inside the window and fails on the RTL before the fix through that assertion. By reading, the old RTL could not show the fault at a port, because the stale write lands only in the T4 cycle in which the record's own operation reallocates the entry, and that allocation already cleared the hold. `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
 - The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
-- A clean of a dirty line reads its data row twice, as a victim read and then as the clean, so an error in the line is counted and logged twice (`test_clean_uncorrectable_counted_once`, strict expected failure; *Design review*, case 9 found during design). Both records name the line correctly.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
 - Ten findings of *Design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
 - `test_partition_isolation` measures a hit rate of 1.000 both alone and beside the stream, so its 2-point limit is never approached.
