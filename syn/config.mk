@@ -103,6 +103,14 @@ export DIE_AREA = 0 0 310 433
 export CORE_AREA = 5 5 305 428
 export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_data_bank_macros.tcl
 else
+# The macro placer put the RAMs of a request port against the die edges, in
+# stacks whose pin edges faced the back of the next macro or the edge pins 3 to
+# 4 um away. On M2 to M5 nothing crosses a macro but M5, and global routing
+# found all of its overflow in those gaps. The RAMs are placed by script as
+# facing pairs in the middle of the core instead (syn/kn_dist_port_macros.tcl).
+ifeq ($(KN_UNIT),kn_dist_port)
+export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_dist_port_macros.tcl
+endif
 # Every other block is sized for 40% utilization unless its pins need a larger
 # die. The pin placer puts a pin on every other track of M4 on the left and
 # right edges and of M5 on the top and bottom, 96 nm apart, and keeps the
