@@ -102,6 +102,17 @@ ifeq ($(KN_UNIT),kn_data_bank)
 export DIE_AREA = 0 0 310 433
 export CORE_AREA = 5 5 305 428
 export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_data_bank_macros.tcl
+# The 34 tag and RRIP macros of kn_tp_array have every pin on one long edge on
+# M4, and up to M5 a macro blocks every layer but M5. The macro placer packed
+# them in two blocks of columns 4 um apart, each macro facing the back of the
+# next, so the pins had no cells beside them and global routing did not
+# converge. They are placed in stacks around channels instead
+# (syn/kn_tp_array_macros.tcl). The 167.6 x 150.2 um array gets about 15 um
+# of core on every side for the edge channels and the wires across it.
+else ifeq ($(KN_UNIT),kn_tp_array)
+export DIE_AREA = 0 0 205.2 190.08
+export CORE_AREA = 4.32 4.32 200.88 185.76
+export MACRO_PLACEMENT_TCL = $(KN_SYN_DIR)kn_tp_array_macros.tcl
 else
 # Every other block is sized for 40% utilization unless its pins need a larger
 # die. The pin placer puts a pin on every other track of M4 on the left and
