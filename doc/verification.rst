@@ -31,6 +31,8 @@ The Python side lives in ``dv/top``:
      - cocotb-coverage cover points and the observer that infers the line-level ones from port and memory traffic
    * - ``cover_report.py``
      - merges the cover databases of a run and lists every bin with its hits (see Cover points)
+   * - ``ledger_traffic.py``
+     - ``LedgerTraffic``, random requests on partitions and sets of their own that the partition ledger follows, with the partition table writes and counter reads of those partitions (see Partition accounting)
    * - ``runner.py``
      - builds ``kn_tb_top`` from ``rtl/kn_cfg_<size>.f``, ``rtl/kn_top.f``, ``rtl/kn_checkers.f`` and the wrapper through ``dv/kn_sim.py``, and at the full size with ``kn_slice`` as a hierarchical block (``kn_slice_hier.vlt``, ``kn_slice_hier_binds.sv``)
    * - ``cocotb_*.py``, ``test_*.py``
@@ -70,7 +72,7 @@ The budget is counted from the write that starts the work and is twice the time 
 
 For example, a clean of all lines at the layout size with INTERNAL_SHARE 4, no scrubber and memory latencies of 40 cycles gets 2 x (4,096 x 4 + 2 x 40 + 600) + 200 = 34,328 cycles. The ``cocotb_allfeature`` run logs every command and power change with the cycles it took against its budget (``build/all_features/steps_seed<seed>.json``). With a budget of 100 cycles, in a copy of the testbench only, ``test_maint_walk_internal_share`` and ``test_power_down_under_traffic`` fail at the first STATUS read after the budget ran out (see Status).
 
-At the end the test waits until every request is answered, starts a clean of all lines through MAINT_CMD, waits for it, and compares every line that the memories hold with the model. Bytes of granules with an uncorrectable error are left out, as the specification says. A memory line that no request wrote must still hold its pattern. The clean reads STATUS every 256 cycles through the same budgeted wait. ``KN_TB_FINAL_CLEAN=touched`` cleans by range only the lines that the model saw a request touch, when those ranges cost less than the walk of all ways. It is meant for quick local runs, because a fault that leaves a line under a wrong address is seen only after a clean of all lines, so CI and ``make test-full`` keep the clean of all lines. ``KN_TB_CLEAN_ALL=0`` leaves the clean and the compare out for builds without maintenance commands. The test then logs that the compare did not run and records ``not run`` in ``build/<test>/checks.json``.
+At the end the test waits until every request is answered, starts a clean of all lines through MAINT_CMD, waits for it, and compares every line that the memories hold with the model. Bytes of granules with an uncorrectable error are left out, as the specification says. A memory line that no request wrote must still hold its pattern. The clean reads STATUS every 256 cycles through the same budgeted wait. ``KN_TB_FINAL_CLEAN=touched`` cleans by range only the lines that the model saw a request touch, when those ranges cost less than the walk of all ways. It is meant for quick local runs, because a fault that leaves a line under a wrong address is seen only after a clean of all lines, so CI and ``make test-full`` keep the clean of all lines. ``KN_TB_CLEAN_ALL=0`` leaves the clean and the compare out for builds without maintenance commands. The test then logs that the compare did not run and records ``not run`` in ``build/<test>/checks_seed<seed>.json``.
 
 Test inputs
 -----------
@@ -88,9 +90,9 @@ A test that runs one stimulus per parameter set has the seed of each set written
    * - ``top_seed.toml``
      - the seed of every top-level test that does not name its own
    * - ``top_allfeature.toml``
-     - seeds, operations and phases of both sizes of the all-feature test, its WAY_POWER sequence, the shapes that the ports answer themselves, the order of the ECC steps, and the pools of hints, partition settings, regulator settings, INTERNAL_SHARE slots, backpressure, memory latencies and scrub intervals
+     - seeds, operations and phases of both sizes of the all-feature test and of its case with the ledger traffic, the partitions, sets and entry pools of that traffic, its WAY_POWER sequence, the shapes that the ports answer themselves, the order of the ECC steps, and the pools of hints, partition settings, regulator settings, INTERNAL_SHARE slots, backpressure, memory latencies and scrub intervals
    * - ``top_random.toml``
-     - seeds and burst counts of the random tests
+     - seeds and burst counts of the random tests, and the ledger traffic of ``test_random_ledger_layout``
    * - ``top_bursts.toml``
      - the strobes and the port-error shapes of the burst tests
    * - ``top_power.toml``
@@ -144,7 +146,7 @@ Reference model
    * - ``quota.py``
      - partition accounting checks on monitor samples
    * - ``ledger.py``
-     - ``PartitionLedger``, the lines, ways, partitions and stash bits of directed traffic, with the exact counters they give
+     - ``PartitionLedger``, the lines, ways, partitions and stash bits of the traffic it follows, with the exact counters they give, and ``LedgerBranches``, every ledger state that requests in flight across a partition table write can leave
    * - ``memport.py``
      - the rules of the memory ports
 
@@ -211,12 +213,16 @@ Partition accounting
 
 Stash occupancy follows the same ceiling against the stash quota, and it never exceeds occupancy. The ceiling holds whichever partition sent the stash, because a stash sets a line's stash bit only while the stash occupancy of the partition that owns the line after the stash is below that partition's stash quota. On a miss that allocates this is the stash's own partition. On a hit it is the partition recorded in the line, which keeps its partition and way, so a stash of partition A onto a line of partition B is checked against B's stash quota and raises B's stash occupancy. A stash hit on a line whose stash bit is already set changes no counter.
 
-Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to the model, which then gets every line request as the monitor reports it. The ledger applies the requests in that order, so the test keeps requests that can meet on a line or a quota apart in time or on one port. It allocates as section "Victims" of *Knighton-LLC interface* says, as long as that needs no RRIP state, and raises ``LedgerLimit`` when a miss would have to choose a victim among valid lines by their RRPVs, or when a request meets an exclusive monitor, a memory error or an uncorrectable error. For every slice and partition it then gives occupancy, stash occupancy, hits and misses.
+Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to the model, which then gets every line request as the monitor reports it. The ledger applies the requests in that order, so the test keeps requests that can meet on a line or a quota apart in time or on one port. It allocates as section "Victims" of *Knighton-LLC interface* says, as long as that needs no RRIP state, and raises ``LedgerLimit`` when a miss would have to choose a victim among two or more valid candidates by their RRPVs, or when a request meets an exclusive monitor, a memory error or an uncorrectable error. For every slice and partition it then gives occupancy, stash occupancy, hits and misses.
+
+The random and all-feature tests follow the ledger under traffic with ``LedgerTraffic``. Partitions 6 to 9, which no other request of these tests carries, get way masks, capacity quotas and stash quotas drawn from their case table, and their requests go to ten sets of every slice that no other step of the test reaches, two lines per set. Core and I/O reads, core writes, I/O writes, stashes and 64-bit atomic adds, full and partial, with every hint and any of the four partitions, run from every port, up to four at a time. A stash of one partition therefore often lands on a line that another partition owns. Two requests in flight together never share a set, nor the counters of a partition in a slice (their own partition and every partition that owns a line of their set), so the order in which a slice applies them changes no counter, and each is applied to the ledger when its response arrives. With two lines per set a miss never chooses among valid candidates by RRPV. A miss that fetches keeps its line pending until the fill is written, a little after its response, and a pending way is no victim candidate. *Knighton-LLC interface* does not say how long that takes, so the next request to a set waits 64 cycles after the last response in it.
+
+The entries of these partitions are rewritten under traffic. A request in flight while its entry is written may be decided with the old or the new one (*Knighton-LLC interface*, sections "Partition table" and "Stashing"). ``LedgerBranches`` therefore applies it once with every entry that was current at some cycle between its AR or AW handshake and its response, for its own partition and for the partition that owns its line, and keeps every state that results, merging equal ones. After each such write, once none of the ledger's requests is in flight, the test reads MON_OCCUPANCY, MON_STASH_OCCUPANCY, MON_HITS and MON_MISSES of the four partitions in every slice, keeps the states that give those values and fails when none does. Only the ledger's own requests change these counters, so the read is exact while the rest of the traffic runs. The same samples go through the capacity and stash ceilings of ``QuotaChecker``. A maintenance command or way power change first waits until none of the ledger's requests is in flight, and those requests then wait until it has completed. The ledger drops or cleans the lines in the command's scope, or drops the lines of the ways powered down. A reset restarts the ledger from the reset entries. Under the key ``ledger`` the random test writes to its ``checks_seed<seed>.json``, and the all-feature test to its ``steps_seed<N>.json``, the number of requests, table writes, counter reads and requests that forked the ledger, and how often each victim and stash rule decided an outcome.
 
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 419 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 425 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -229,17 +235,17 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - run by
    * - reference model self-tests
      - ``dv/model``
-     - 135
+     - 149
      - no simulator
      - ``make test`` (CI)
    * - unit tests
      - ``dv/unit``
-     - 172
+     - 176
      - the unit sizes listed below
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 86
+     - 89
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -253,12 +259,64 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 408 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The CI run named under Status had 389 of them, because ``test_replay_pick`` came later, and 388 passed and one, marked as a strict expected failure, failed as expected. The later ``.ci/run`` named there ran the 390 tests of its time, with 389 passes and the same expected failure. ``test_dirty_evictions_in_flight``, ``test_misses_in_flight`` and ``test_replay_backstop_slow_memory`` came after both runs and have run on their own (see Performance).
+``make test`` runs ``pytest -m "not full" dv``, which is 414 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
 
 Sizes
 -----
 
 The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 request ports (1 core port), 2 slices and 256 sets per slice, and it is what CI runs (``make test`` and ``make coverage``). The full build has 10 request ports (8 core ports), 16 slices and 2,048 sets per slice. Tests marked ``full`` run on it with ``make test-full``, one at a time and outside CI, because its Verilator model alone takes longer to build than the CI budget allows. A full-size test runs the cocotb test of the layout test with the same name and keeps its results in ``build/<test>_full/``.
+
+``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 89 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 56 28
+
+   * - file
+     - layout size, ``make test``
+     - full size, ``make test-full``
+   * - ``test_allfeature.py``
+     - ``test_all_features_layout[11]``, ``test_all_features_layout[12]``, ``test_all_features_layout[13]``, ``test_all_features_full_table_layout``, ``test_all_features_ledger_layout[14]``
+     - ``test_all_features_full``
+   * - ``test_bursts.py``
+     - ``test_bursts[bursts_every_shape]``, ``test_bursts[bursts_strobes]``, ``test_bursts[bursts_same_id_across_slices]``, ``test_bursts[bursts_wrap_split_behind_read]``, ``test_bursts[bursts_port_errors]``
+     - ``test_bursts_same_id_across_slices_full``
+   * - ``test_corner.py``
+     - ``test_read_miss_of_dirty_victim_in_writeback``, ``test_rmw_then_evict``, ``test_read_of_evicted_line_during_w``, ``test_partial_writearound_read``, ``test_fill_error_full_secondaries``, ``test_write_miss_fill_error``, ``test_two_slices_one_port``, ``test_write_back_buffer_full``, ``test_replay_backstop_slow_memory``
+     - ``test_two_slices_one_port_full``
+   * - ``test_ecc_pending.py``
+     - ``test_tag_double_pending_then_read``
+     - none
+   * - ``test_ecc_repair.py``
+     - ``test_tag_double_several_pending_ways``
+     - none
+   * - ``test_errors.py``
+     - ``test_errors[errors_memory_read]``, ``test_errors[errors_memory_write]``, ``test_errors[errors_reset_mid_traffic]``, ``test_errors[errors_reset_during_init]``, ``test_errors_memory_read_logged``, ``test_errors_memory_write_logged``
+     - none
+   * - ``test_exclusive.py``
+     - ``test_exclusive_read_sets_monitor``, ``test_exclusive_read_failed_fill_sets_no_monitor``, ``test_exclusive_cleared_by_performed_access``, ``test_exclusive_failed_write_clears_nothing``, ``test_exclusive_tag_rejected_write_clears_nothing``, ``test_exclusive_write_merged_into_failed_fill_clears_nothing``, ``test_exclusive_least_recently_set_replaced``, ``test_exclusive_pair_in_two_slices``, ``test_power_way_down_up_every_port``
+     - none
+   * - ``test_features.py``
+     - ``test_exclusive_pairs``, ``test_exclusive_race``, ``test_atomics_every_operation``, ``test_atomics_racing_adds``, ``test_atomics_malformed``, ``test_atomics_and_exclusives_racing_range_flush``, ``test_stash_allocation_and_quota``, ``test_stash_to_pending_miss_with_secondaries``, ``test_partition_quota_and_counters``, ``test_quota_back_to_back``, ``test_quota_shrink_mask_move``, ``test_partition_mask_shrunk_under_traffic``, ``test_regulator_isolation``, ``test_partition_isolation``, ``test_partial_write_uncorrectable``, ``test_evicted_uncorrectable_granule``, ``test_tag_double_pending``, ``test_tag_single_hit_way_during_fill``, ``test_ecc_scrubber_corrects``, ``test_clean_with_backpressure``, ``test_maint_invalidate_drops_dirty_lines``, ``test_maint_under_traffic``, ``test_maint_walk_internal_share``, ``test_power_down_under_traffic``, ``test_atomics_reserved_opcodes``, ``test_regulator_throttles_beside_hits``
+     - none
+   * - ``test_perf.py``
+     - ``test_read_hits``, ``test_hit_mix_strobed``, ``test_full_line_write_stream``, ``test_miss_stream_clean``, ``test_miss_stream_clean_with_hits``, ``test_miss_stream_dirty``, ``test_hit_latency``, ``test_dirty_evictions_in_flight``, ``test_misses_in_flight``
+     - ``test_read_hits_full``, ``test_hit_mix_strobed_full``, ``test_miss_stream_clean_full``, ``test_miss_stream_dirty_full``, ``test_hit_latency_full``
+   * - ``test_random.py``
+     - ``test_random_hot_lines_layout``, ``test_random_long_layout``, ``test_random_ledger_layout``
+     - ``test_random_hot_lines_full``
+   * - ``test_review3.py``
+     - ``test_power_down_dirty_way``, ``test_fill_errors_mshr_full``, ``test_read_hit_behind_locked_bank``, ``test_merge_walk_beside_locked_row``, ``test_exclusive_miss_then_hit_same_id``, ``test_monitor_counts_after_reset``, ``test_exclusive_write_across_retirement``
+     - none
+   * - ``test_smoke.py``
+     - ``test_smoke_every_port_every_slice``, ``test_first_cycle_after_reset``, ``test_smoke_axi_master``, ``test_smoke_registers``, ``test_replay_backstop_after_reset``
+     - ``test_smoke_every_port_every_slice_full``, ``test_first_cycle_after_reset_full``
+   * - ``test_stash.py``
+     - ``test_stash_hit_quota_of_line_partition``
+     - none
+   * - ``test_walk_scope.py``
+     - ``test_invalidate_range_walked_by_way``, ``test_invalidate_partition_beside_other_partition``
+     - none
 
 A build reads the ``kn_cfg_pkg`` of its size (``rtl/kn_cfg_layout.f`` or ``rtl/kn_cfg_full.f``) ahead of the design and gives ``kn_tb_top`` the same four parameters. At the full size Verilator compiles ``kn_slice`` once as a hierarchical block (``--hierarchical`` with ``dv/top/kn_slice_hier.vlt``) and runs the sixteen slices through one library, which keeps the generated C++ at about 126 MB (103 MB for the top with ``kn_dist``, 23 MB for the slice) where a flat build generates every slice on its own (about 350 MB). The price is run time, because every change at a slice input calls into the library: the layout smoke test ran four to six times slower as a hierarchical build than as a flat one.
 
@@ -383,7 +441,7 @@ The same-ID bursts started only when the worker of the all-feature test was free
 Top-level tests
 ---------------
 
-Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 83 layout-size tests of the CI run named under Status passed there. ``test_replay_backstop_slow_memory`` came later and has not run in CI yet.
+Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 87 layout-size tests passed in the ``make coverage`` run named under Status.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +515,10 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - 20,000 random bursts in eight phases over 64 hot lines and 24 lines of one set, memory latencies drawn from 10 to 200 cycles and backpressure per phase
      - passed
+   * - ``test_random_ledger_layout``
+     - layout
+     - 400 random bursts of partitions 0 to 3 to hot lines at backpressure 0 and 0.4, beside 240 requests of the ledger traffic of partitions 6 to 9 (see Partition accounting). Every 50 to 250 cycles a way mask, capacity quota or stash quota of one of those partitions is rewritten under traffic and their counters in every slice are compared with the ledger, and again at the end of each level with nothing in flight
+     - passed
    * - ``test_errors[errors_memory_read]``
      - layout
      - SLVERR and DECERR fills in every slice: a read miss, a no-allocate read miss, a partial write miss and a group of requesters of one failing fill, and a full-line write that needs no fill, with every response checked by the model
@@ -520,7 +582,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_replay_backstop_slow_memory``
      - layout
      - twelve reads of one line of slice 1 with a memory read latency of 3,500 cycles, so that three of them wait behind a full secondary list for longer than the replay backstop: MON_REPLAY_BACKSTOP of slice 1 reads at least (3,500 - 100) / (1,024 + 32) = 3 after the reads, that of slice 0 reads 0, and the data is checked by the model
-     - passed, slice 1 read 3 (not yet in a CI run)
+     - passed, slice 1 read 3
    * - ``test_tag_double_pending_then_read``
      - layout
      - a double-bit tag flip, checked as applied, on the pending way of a read miss in every slice, partial writes merged from both ports, every response OKAY, then three reads of the line; in every slice one to four uncorrectable tag events with records of the right slice, set and way, IRQ_STATUS.UNCORR set and no other counter moved
@@ -680,11 +742,11 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_dirty_evictions_in_flight``
      - layout
      - 64 sets of slice 0 filled with dirty lines, then read misses that each evict one of them while memory holds W for 500 cycles, and again while it holds B: at least 32 dirty evictions in flight in both phases, every memory write a full-strobe write-back of a distinct dirty line, one per miss, and MON_REPLAY_BACKSTOP 0 (see Performance)
-     - passed on its own
+     - passed
    * - ``test_misses_in_flight``
      - layout
      - 320 read misses to slice 0 from both ports with a 400-cycle memory: 64 memory reads in flight and never more, the memory's read latency checked as 400 cycles, and MON_REPLAY_BACKSTOP 0 (see Performance)
-     - passed on its own
+     - passed
    * - ``test_read_hits_full``
      - full
      - read hits from the eight core ports into slice 0, one offered per cycle, over 20,000 cycles, against 0.95
@@ -745,15 +807,19 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - the full-size case table of the all-feature test on seed 21 at the layout size (see Size of the full-size run)
      - passed
+   * - ``test_all_features_ledger_layout[14]``
+     - layout
+     - the all-feature test with the ledger traffic beside it (see All-feature random test)
+     - passed
    * - ``test_all_features_full``
      - full
      - the all-feature test at the full size
-     - passed on the RTL before the replay pick's age limit (see Sizes)
+     - see Sizes
 
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the CI run named under Status, 170 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_replay_pick`` was added after that run and passed in the later ``.ci/run`` named there.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the ``make coverage`` run named under Status, 175 of the 176 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says.
 
 .. list-table::
    :header-rows: 1
@@ -1031,6 +1097,14 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - as above
      - an entry whose way a lookup names as uncorrectable stays pending after its fill until a later lookup returns its record and its write is reported in T4, then retires
      - passed
+   * - ``test_mshr_mem[test_repair_hold_reallocated]``
+     - as above
+     - two lookups in consecutive cycles name the way of a held entry, a hit on its line and then a miss of another line of the set; the first repair write releases the entry, which retires and is allocated again by the miss while the second record is in T3, and the second repair write must not act on the new allocation (``kn_mshr_chk.a_hold_release_same_allocation``)
+     - passed
+   * - ``test_mshr_mem[test_repair_hold_second_pass_no_write]``
+     - as above
+     - two lookups in consecutive cycles name the way of a held entry and only the first writes the rebuilt way; that write releases the entry for both and it retires
+     - passed
    * - ``test_repl[hit_miss_counts]``
      - NUM_SETS 16
      - random traffic of four partitions with monitor reads at every spacing, every count against the reference
@@ -1223,7 +1297,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
 Reference model self-tests
 --------------------------
 
-``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 135 passed in the CI run named under Status.
+``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 145 passed in the ``make coverage`` run named under Status.
 
 .. list-table::
    :header-rows: 1
@@ -1266,8 +1340,8 @@ Reference model self-tests
      - 4
      - QuotaChecker: the ceiling after a lowered quota, occupancy bounded by the lines a partition could allocate, no-allocate requests install nothing: ``test_quota_ceiling_follows_a_lowered_quota``, ``test_occupancy_bounded_by_lines_the_partition_touched``, ``test_no_allocate_reads_do_not_count_as_installs``, ``test_no_allocate_atomic_does_not_install``
    * - stash quotas and the partition ledger
-     - 10
-     - A stash hit is checked against the stash quota of the line's partition and charges that partition, below and at that quota, a hit on a stashed line changes no counter, a stash miss over its own quota is written around, a lowered stash quota keeps its bits until core read hits make room, invalidation returns stash occupancy, the ledger's victim rules and its limit, the ledger fed from handshakes, and the stash ceiling of QuotaChecker: ``test_stash_hit_below_line_partition_quota_charges_the_line_partition``, ``test_stash_hit_at_line_partition_quota_is_written_without_the_bit``, ``test_stash_hit_on_a_stashed_line_changes_no_counter``, ``test_stash_miss_over_its_own_quota_is_written_around``, ``test_lowered_stash_quota_keeps_bits_until_core_reads_make_room``, ``test_ledger_invalidation_returns_stash_occupancy``, ``test_ledger_refuses_a_victim_choice_by_rrpv``, ``test_ledger_follows_the_victim_rules_at_the_capacity_quota``, ``test_model_feeds_the_ledger_from_handshakes``, ``test_stash_ceiling_follows_a_lowered_stash_quota``
+     - 14
+     - A stash hit is checked against the stash quota of the line's partition and charges that partition, below and at that quota, a hit on a stashed line changes no counter, a stash miss over its own quota is written around, a lowered stash quota keeps its bits until core read hits make room, invalidation returns stash occupancy, the ledger's victim rules and its limit, the ledger fed from handshakes, and the stash ceiling of QuotaChecker: ``test_stash_hit_below_line_partition_quota_charges_the_line_partition``, ``test_stash_hit_at_line_partition_quota_is_written_without_the_bit``, ``test_stash_hit_on_a_stashed_line_changes_no_counter``, ``test_stash_miss_over_its_own_quota_is_written_around``, ``test_lowered_stash_quota_keeps_bits_until_core_reads_make_room``, ``test_ledger_invalidation_returns_stash_occupancy``, ``test_ledger_refuses_a_victim_choice_by_rrpv``, ``test_ledger_follows_the_victim_rules_at_the_capacity_quota``, ``test_model_feeds_the_ledger_from_handshakes``, ``test_stash_ceiling_follows_a_lowered_stash_quota``, and the ledger under traffic: a single candidate is replaced whatever its RRPV, a way power-down drops its lines, a stash in flight across a stash quota write forks the states and a counter read keeps those that agree, a request that ended before a write saw the old entry only: ``test_ledger_takes_the_only_candidate_whatever_its_rrpv``, ``test_ledger_power_down_drops_the_lines_of_the_way``, ``test_ledger_branches_fork_on_a_stash_quota_written_in_flight``, ``test_ledger_branches_keep_the_states_a_counter_read_allows``
    * - memory ports
      - 1
      - The memory-port checker refuses a write to a line with a read outstanding, a line of another slice and an address that is not line-aligned: ``test_memory_port_rules``
@@ -1324,6 +1398,12 @@ All-feature random test
 In each phase the memories get new latencies and the ports and memories random backpressure on every channel, two lines of each slice answer reads with SLVERR or DECERR and two answer writes with an error, and the scrubber runs in every other phase. One phase fills the MSHR table of a slice with 96 read misses at a memory latency of 300 cycles, followed by a failing fill with a dozen requests joined to it and one more request sent as the fill returns. Another fills the write-back buffer and the write tracking with dirty evictions while the memory holds W for 400 cycles and then answers B after 300. Meanwhile a controller works the registers every 50 to 250 cycles, taking these events in random order: a clean or clean-and-invalidate (every operation and scope in turn) followed by the scope check and an occupancy sample, a way-mask or quota change of a traffic partition, a way power-down or power-up, an occupancy sample, a regulator window that checks BURST + RATE x (T / 256 + 1) + 16 against MON_MISSES, and an INTERNAL_SHARE change. The middle phase ends with a reset at a random point of its traffic instead.
 
 After each phase the test waits for every response and the power change, clears the memory errors and checks the quotas and the probe count. It then runs an invalidate with nothing in flight, by range, partition or all in turn, after which the model takes the memories' content for the lines of the scope, the next clean of the rotation (with nothing in flight every line of its scope must then be in memory), the next way power change, and two ECC steps. ECC flips are armed only with the traffic stopped, because a flip goes into the next write of the slice, which under traffic could be any line. Each step writes a fresh line that takes the flip and checks the outcome: a corrected data error, a double-bit data error read, used by an atomic, partly written and then healed, a corrected tag error, a double-bit tag error in another way (SLVERR until the way is invalidated, line lost), a double-bit data error cleaned out of the cache (memory keeps the old granule), a single-bit error that the scrubber finds, and last a double-bit tag error in a pending way (repaired, every request OKAY, the line still there). The error log is emptied before and after each step. A step whose flip was not taken is counted and run again, three misses in a row fail the test, and the run must have checked each of the ten outcomes at least once (at both sizes); the counts of each run go to ``steps_seed<N>.json`` in its build folder. The run ends with the quota and probe checks, a clean-and-invalidate of all lines, the memory compare and every occupancy counter at 0.
+
+The ledger case (``test_all_features_ledger_layout``, seed 14, table ``layout_ledger``) runs the same test with the ledger traffic of Partition accounting as one more stream of every phase, 150 requests in each. Its controller also takes six table writes of partitions 6 to 9 in every round of its events, each followed by the counter read against the ledger, and the ledger's counters are compared once more at the final quiet point. Its maintenance commands under traffic and its way power changes wait for the ledger's requests and hold them until they complete, as described there, and the reset of the second phase restarts the ledger. The pool, the failing fill, the regulator window and the ECC steps keep out of the ledger's sets, and the test checks that the storms do. To add less than a minute of CPU to ``make test``, the case runs 400 operations in two phases, the second cut short by the reset, checks the quotas and the probe count at the end only, and runs its quiet invalidate and quiet clean by range only. The other cases draw the same random numbers as before, because their pool and their random sets then have nothing to avoid.
+
+Both ledger tests passed on the current RTL, run with ``KN_COVERAGE=1`` as ``make test`` runs them, with three pytest workers beside other work on the machine, together with the other random and all-feature tests and ``test_stash_hit_quota_of_line_partition``, which all passed too. ``test_random_ledger_layout`` took 12,154 cycles and 17.9 CPU seconds, with 240 ledger requests, 18 table writes under traffic, 20 counter reads and 6 requests that forked the ledger. ``test_all_features_ledger_layout[14]`` took 26,845 cycles and 31.9 CPU seconds, with 214 ledger requests, 6 table writes under traffic, 7 counter reads and 4 forking requests. Both runs include stash hits on lines of other partitions that set the stash bit and that found the owner at its stash quota, stash misses written around at their own stash quota, core read hits clearing stash bits, and misses served without allocation. The all-feature run also drops ledger lines by way power-downs. The two tests add 49.8 CPU seconds (52.3 and 54.8 in two other runs of the same two tests) to the 376 of the other random and all-feature tests in the same run: 24.6 (``test_random_hot_lines_layout``), 116.1 (``test_random_long_layout``), 61.9, 73.5 and 65.2 (``test_all_features_layout[11]`` to ``[13]``) and 35.0 (``test_all_features_full_table_layout``). Those tests ran the same number of cycles as on the testbench before the ledger traffic (48,321, 58,355, 47,791 and 27,816 for seeds 11, 12, 13 and 21, 14,075 and 54,666 for the two random tests).
+
+We checked that the counter reads can fail, in a copy of the testbench only. A ledger that checks the stash quota of the stashing partition on a stash hit, instead of the line's partition, fails ``test_random_ledger_layout`` at a counter read (slice 0, partition 9 read stash occupancy 2 where that ledger allows 1) and fails ``test_stash_hit_quota_of_line_partition``. A ledger that decides every request with the entry current at its response, without forking, fails ``test_all_features_ledger_layout[14]`` (slice 1, partition 6 read occupancy 3 where that ledger allows 2), so the design did decide a request in flight across a table write with the older entry, which the interface allows.
 
 Size of the full-size run
 -------------------------
@@ -1393,11 +1473,11 @@ The table failed at the layout size on seed 21 on the RTL of the merge that adde
 Cover points
 ============
 
-The cover points are cocotb-coverage points sampled in every top-level test. Each test writes its database to ``build/<test>/coverage_<test>_seed<seed>.yml`` and its percentages to ``build/<test>/checks.json``. ``python3 dv/top/cover_report.py <folder or files>`` merges every ``coverage_*.yml`` it finds, prints each cover point with the hits of every bin, and exits with 1 when any bin has no hit (2 when it finds no database). ``--out merged.yml`` also writes the merged counts. The port and slice bins follow the build that ran, so a layout run is not charged for ports it does not have.
+The cover points are cocotb-coverage points sampled in every top-level test. Each test writes its database to ``build/<test>/coverage_<test>_seed<seed>.yml`` and its percentages to ``build/<test>/checks_seed<seed>.json``. ``python3 dv/top/cover_report.py <folder or files>`` merges every ``coverage_*.yml`` it finds, prints each cover point with the hits of every bin, and exits with 1 when any bin has no hit (2 when it finds no database). ``--out merged.yml`` also writes the merged counts. The port and slice bins follow the build that ran, so a layout run is not charged for ports it does not have.
 
 The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
-The result column gives the bins hit in the CI run named under Status, from the databases of its top-level tests merged as ``make coverage`` merges them (``build/coverage/cover_points.yml``), and the fewest hits of any bin of the point. The full-size tests do not run in CI, so they add no hits, and a failing test writes no database. Four bins were hit once: ``write_back_buffer_full`` of ``top.replay.condition`` (by ``test_write_back_buffer_full``), ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case`` (by ``test_regulator_throttles_beside_hits``), and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples once its responses are OKAY, without a check that the flip was applied.
+The result column gives the bins hit and the fewest hits of any bin of the point, with that bin, from the ``make coverage`` run on commit 2b433fa named under Status. The counts are those of ``build/coverage/cover_points.yml``, which sums the databases of the 87 layout-size top-level tests, and ``python3 dv/top/cover_report.py build/coverage/sim`` prints them again bin by bin. The full-size tests are not part of ``make coverage``, so they add no hits, and a failing test writes no database. The run reported exactly the 41 points below and hit all 318 of their bins. Three bins were hit once: ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case``, both by ``test_regulator_throttles_beside_hits``, and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples after it has checked the responses, the applied flip and the logged events. Two were hit twice: ``write_back_buffer_full`` of ``top.replay.condition``, once by ``test_write_back_buffer_full`` and once by ``test_dirty_evictions_in_flight``, and ``unchanged`` of ``top.power.change``, by ``test_all_features_layout[11]`` and ``test_all_features_full_table_layout`` (seed 21).
 
 .. list-table::
    :header-rows: 1
@@ -1410,75 +1490,75 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.request.kind``
      - read, write (2)
      - AR and AW handshakes
-     - 2 of 2 hit, fewest 44,548 (write)
+     - 2 of 2 hit, fewest 45,608 (write)
    * - ``top.request.length``
      - 0, 1, 2, 3, long (5)
      - AR and AW, AxLEN (long is more than four beats)
-     - 5 of 5 hit, fewest 384 (long)
+     - 5 of 5 hit, fewest 389 (long)
    * - ``top.request.size``
      - 0, 1, 2, 3, 4, 5, 6 (7)
      - AR and AW, AxSIZE
-     - 7 of 7 hit, fewest 5,250 (1)
+     - 7 of 7 hit, fewest 5,198 (1)
    * - ``top.request.burst``
      - FIXED, INCR, WRAP (3)
      - AR and AW, AxBURST
-     - 3 of 3 hit, fewest 385 (FIXED)
+     - 3 of 3 hit, fewest 409 (FIXED)
    * - ``top.request.unaligned``
      - False, True (2)
      - AR and AW, start address against AxSIZE
-     - 2 of 2 hit, fewest 7,480 (True)
+     - 2 of 2 hit, fewest 7,511 (True)
    * - ``top.request.line_requests``
      - 0, 1, 2, 3, 4 (5)
      - AR and AW, split by the model's burst rules (0 for a burst answered at the port)
-     - 5 of 5 hit, fewest 903 (0)
+     - 5 of 5 hit, fewest 929 (0)
    * - ``top.request.wrap_revisits_line``
      - False, True (2)
      - AR and AW, a WRAP burst that visits one line twice
-     - 2 of 2 hit, fewest 380 (True)
+     - 2 of 2 hit, fewest 383 (True)
    * - ``top.request.slices``
      - 0, 1, 2 (3)
      - AR and AW, slices touched by the burst (0 for a burst answered at the port)
-     - 3 of 3 hit, fewest 903 (0)
+     - 3 of 3 hit, fewest 929 (0)
    * - ``top.request.port``
      - 0, 1 (2)
      - AR and AW, the ports of the build
-     - 2 of 2 hit, fewest 44,609 (1)
+     - 2 of 2 hit, fewest 44,762 (1)
    * - ``top.request.slice``
      - 0, 1 (2)
      - AR and AW, the slice of the first line, the slices of the build
-     - 2 of 2 hit, fewest 30,263 (1)
+     - 2 of 2 hit, fewest 29,999 (1)
    * - ``top.request.hint``
      - 0, 1, 2, 3 (4)
      - AR and AW, AxUSER hint
-     - 4 of 4 hit, fewest 7,742 (2)
+     - 4 of 4 hit, fewest 7,818 (2)
    * - ``top.request.exclusive``
      - False, True (2)
      - AR and AW, AxLOCK
-     - 2 of 2 hit, fewest 1,438 (True)
+     - 2 of 2 hit, fewest 1,456 (True)
    * - ``top.request.stash``
      - False, True (2)
      - AW, stash hint
-     - 2 of 2 hit, fewest 256 (True)
+     - 2 of 2 hit, fewest 298 (True)
    * - ``top.request.atomic``
      - 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15 (16)
      - AW, atomic opcode 0 to 15, 11 to 15 reserved
-     - 16 of 16 hit, fewest 4 (13)
+     - 16 of 16 hit, fewest 4 (12)
    * - ``top.request.shape``
      - burst (3) x length (5) x size (7), 105 bins
      - the cross of burst, length and size
-     - 105 of 105 hit, fewest 8 (('FIXED', 0, 4))
+     - 105 of 105 hit, fewest 8 (('FIXED', 2, 3))
    * - ``top.read.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - R beats
-     - 4 of 4 hit, fewest 330 (DECERR)
+     - 4 of 4 hit, fewest 261 (DECERR)
    * - ``top.write.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - B responses
-     - 4 of 4 hit, fewest 44 (DECERR)
+     - 4 of 4 hit, fewest 32 (DECERR)
    * - ``top.memory.read_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory R
-     - 3 of 3 hit, fewest 30 (SLVERR)
+     - 3 of 3 hit, fewest 36 (SLVERR)
    * - ``top.memory.write_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory B
@@ -1486,23 +1566,23 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.memory.strobes``
      - full, none, partial (3)
      - memory W strobes
-     - 3 of 3 hit, fewest 132 (none)
+     - 3 of 3 hit, fewest 138 (none)
    * - ``top.id.outstanding``
      - 1, 2, 3, 4, 5, 6, 7, 8 (8)
      - AR, reads then outstanding on the ID in the model
-     - 8 of 8 hit, fewest 415 (7)
+     - 8 of 8 hit, fewest 416 (7)
    * - ``top.line.read_kind``
      - answered_at_port, behind_memory_write, fill_error, hit, miss, secondary (6)
      - memory traffic of the line between AR and the last R: a memory read started in that window is a miss, one already outstanding at the AR a secondary, an outstanding memory write a wait behind it, an error response while the line's fill failed a fill error, and no memory read a hit
-     - 6 of 6 hit, fewest 334 (fill_error)
+     - 6 of 6 hit, fewest 320 (fill_error)
    * - ``top.line.write_kind``
      - answered_at_port, fetch_merge, fill_error, full_line_no_read, joined_miss, partial_no_read, write_around (7)
      - as for reads, between AW and B; a write-around is a memory W whose strobes equal the request's bytes of the line
-     - 7 of 7 hit, fewest 61 (fill_error)
+     - 7 of 7 hit, fewest 55 (fill_error)
    * - ``top.replay.condition``
      - fill_merge_closing, line_rmw_in_flight, mshr_table_full, response_fifo_pressure, secondary_list_full, tracked_memory_write, victim_row_rmw_locked, write_back_buffer_full, write_behind_no_allocate_read, write_tracking_full (10)
      - the condition that forces the replay: a 64th memory read of a slice while a request of that slice waits for a line with no read, a ninth request joining one fill, a request within 3 cycles of its line's memory R, a write while a fill started by a no-allocate read is outstanding, 32 memory AWs of a slice waiting for W, 32 no-allocate write-arounds of a slice held at once or 32 dirty evictions held while memory holds W (``test_dirty_evictions_in_flight``), 64 memory writes of a slice outstanding, a read while the port has reads in two slices and RREADY is throttled, a request within 8 cycles of a partial write to its line, a request to another line of the set within 8 cycles of a partial write, and a request while a memory write of its line is outstanding
-     - 10 of 10 hit, fewest 1 (write_back_buffer_full)
+     - 10 of 10 hit, fewest 2 (write_back_buffer_full)
    * - ``top.hazard.review_case``
      - 10_clean_with_memory_writes_outstanding, 11_tag_error_pending_way, 14_misses_at_quota, 15_one_port_two_slices, 1_same_line_misses, 3_partial_write_then_evicting_miss, 4_exclusive_writes_two_ports, 5_read_of_line_during_write_back, 6_regulated_misses_beside_hits, 7_read_in_write_around_window, 8_fill_error_many_requesters, 9_partial_write_miss_fill_error (12)
      - 1: a request within 5 cycles of its line's memory AR; 3: a miss in the set of a partial write within 8 cycles; 4: exclusive writes of two ports to one line within 5 cycles; 5 and 7: a read while a memory write of its line (full line, or a write-around of part of it) is outstanding; 6: a regulator window that reached its bound while the other partition was served; 8: a failing fill with 8 or more requesters; 9: a partial write answered with its failing fill's error; 10: a maintenance command started while memory writes are outstanding; 11: the directed pending-way tag error; 14: an occupancy sample at the quota; 15: a read while the port has reads in two slices and one of them misses
@@ -1510,31 +1590,31 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.atomic.op``
      - ADD, AND, CAS, OR, SMAX, SMIN, SWAP, UMAX, UMIN, XOR (10)
      - B of an atomic
-     - 10 of 10 hit, fewest 49 (AND)
+     - 10 of 10 hit, fewest 57 (OR)
    * - ``top.atomic.operand_bits``
      - 32, 64 (2)
      - B of an atomic
-     - 2 of 2 hit, fewest 410 (32)
+     - 2 of 2 hit, fewest 413 (32)
    * - ``top.atomic.outcome``
      - cas_kept, cas_swapped, error_response, malformed, okay (5)
      - B of an atomic, CAS compared with BUSER
-     - 5 of 5 hit, fewest 14 (error_response)
+     - 5 of 5 hit, fewest 16 (error_response)
    * - ``top.atomic.op_by_size``
      - operation (10) x operand bits (2), 20 bins
      - the cross of operation and operand size
-     - 20 of 20 hit, fewest 21 (('AND', 32))
+     - 20 of 20 hit, fewest 26 (('UMAX', 32))
    * - ``top.atomic.malformed``
      - alignment, burst, length, lock, opcode, size (6)
      - B of a malformed atomic, by its first flaw
-     - 6 of 6 hit, fewest 13 (alignment)
+     - 6 of 6 hit, fewest 12 (lock)
    * - ``top.exclusive.outcome``
      - read_across_lines, read_error, read_exokay, write_across_lines, write_exokay, write_failed (6)
      - R and B of locked requests
-     - 6 of 6 hit, fewest 5 (read_error)
+     - 6 of 6 hit, fewest 8 (read_error)
    * - ``top.stash.outcome``
      - full_line_no_read, ignored_on_core_port, no_allocate, partial_fetch_merge, partial_hit, written_around (6)
      - B and memory traffic of stash-hinted writes
-     - 6 of 6 hit, fewest 7 (written_around)
+     - 6 of 6 hit, fewest 15 (no_allocate)
    * - ``top.ecc.event``
      - data_double_atomic, data_double_evicted, data_double_healed, data_double_partial_write, data_double_read, data_single_read, data_single_scrub, tag_double_other_way, tag_double_pending_way, tag_single_lookup (10)
      - the injecting test, after it checked the response
@@ -1558,7 +1638,7 @@ The result column gives the bins hit in the CI run named under Status, from the 
    * - ``top.maint.under_traffic``
      - False, True (2)
      - MAINT_CMD writes, with requests outstanding or not
-     - 2 of 2 hit, fewest 27 (True)
+     - 2 of 2 hit, fewest 28 (True)
    * - ``top.maint.command``
      - operation (3) x scope (3), 9 bins
      - the cross of operation and scope
@@ -1653,22 +1733,22 @@ The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation`
    * - ``test_dirty_evictions_in_flight``
      - dirty evictions of one slice in flight at once, while memory holds W and then B for 500 cycles, memory 80 cycles otherwise
      - at least 32
-     - 32 with W held, 64 with B held (``make test``, the test run on its own)
+     - 32 with W held, 64 with B held (``make test``)
    * - ``test_misses_in_flight``
      - memory reads of one slice in flight at once, memory 400 cycles
      - 64
-     - 64 (``make test``, the test run on its own)
+     - 64 (``make test``)
 
 The miss streams first fill the slice with resident lines (clean or dirty) and then read new lines with the retain hint, which inserts them at RRPV 0, so every victim of the stream is a resident line.
 
-The two in-flight tests count at the memory port of slice 0. A memory read is in flight from its AR handshake to its R handshake, and 64 is also the most that a memory port may have (*Knighton-LLC interface*, section "Memory ports"), so ``test_misses_in_flight`` requires exactly 64. It also records in ``build/misses_in_flight/checks.json`` how many cycles had 64 reads out between the first such cycle and the last memory read (1,349 of 1,633, 62.75 on average). ``test_dirty_evictions_in_flight`` fills the sets with dirty lines at RRPV 2, so every miss evicts one of them, and an eviction is in flight from the miss until the B of its write-back. While W is held the slice presents only one write-back on AW and keeps the others in its write-back buffer, so the count of evictions started is the larger of the misses answered and the write-back AWs accepted. That phase measured 32 evictions with only one memory write visible at the port, and the B phase 64 memory writes in flight. The test samples the ``write_back_buffer_full`` cover bin when the W phase reaches 32, because the port observer cannot see that buffer fill with evictions.
+The two in-flight tests count at the memory port of slice 0. A memory read is in flight from its AR handshake to its R handshake, and 64 is also the most that a memory port may have (*Knighton-LLC interface*, section "Memory ports"), so ``test_misses_in_flight`` requires exactly 64. It also records in ``build/misses_in_flight/checks_seed<seed>.json`` how many cycles had 64 reads out between the first such cycle and the last memory read (1,349 of 1,633, 62.75 on average). ``test_dirty_evictions_in_flight`` fills the sets with dirty lines at RRPV 2, so every miss evicts one of them, and an eviction is in flight from the miss until the B of its write-back. While W is held the slice presents only one write-back on AW and keeps the others in its write-back buffer, so the count of evictions started is the larger of the misses answered and the write-back AWs accepted. That phase measured 32 evictions with only one memory write visible at the port, and the B phase 64 memory writes in flight. The test samples the ``write_back_buffer_full`` cover bin when the W phase reaches 32, because the port observer cannot see that buffer fill with evictions.
 
-MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the ten tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset, and ``test_replay_backstop_slow_memory`` that it counts the retries of a request held longer than the backstop, so a count that never moves is not mistaken for a pass. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
+MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the ten tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks_seed<seed>.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset, and ``test_replay_backstop_slow_memory`` that it counts the retries of a request held longer than the backstop, so a count that never moves is not mistaken for a pass. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
 
 Status
 ======
 
-The current RTL, with the kn_mshr split and its repair hold tied to the allocation, the kn_mem write side split, the registered bank read row, the reorder buffer start from registered candidates, the registered way-off vector and the stash charge rule, was checked by two runs of ``.ci/run`` with an empty HOME on clean clones of main, on all eight cores of a machine that also carried layouts and a synthesis. The first (commit 57b35af) passed in about 37 minutes. The second, on the last commit of the code, the tests and the scripts (1499db1), passed in 19 minutes with the same results: its test step ran 408 tests in 716 s with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers, and ``make coverage`` reported 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) and a hit in all 318 bins of the 41 cover points, merged from 87 top-level databases. The runs below are of the RTL before those changes.
+The current RTL, with the kn_mshr split and its repair hold tied to the allocation, the kn_mem write side split, the registered bank read row, the reorder buffer start from registered candidates, the registered way-off vector and the stash charge rule, was checked by two runs of ``.ci/run`` with an empty HOME on clean clones of main, on all eight cores of a machine that also carried layouts and a synthesis. The first (commit 57b35af) passed in about 37 minutes. The second, on the last commit of the code, the tests and the scripts (1499db1), passed in 19 minutes with the same results: its test step ran 408 tests in 716 s with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers, and ``make coverage`` reported 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) and a hit in all 318 bins of the 41 cover points, merged from 87 top-level databases. A later ``make coverage`` with two pytest workers (``TEST_JOBS=2``), on commit 2b433fa, whose RTL and tests are those of 1499db1, gave the same figures on the shared machine: 408 tests in 2,226 s with 407 passes and the same expected failure, 96.4% of the lines (3,887 of 4,031), 96.8% of the branches (1,598 of 1,650) and all 318 bins of the 41 cover points hit, merged from 87 top-level databases. The cover-point results under Cover points come from that run. The runs below are of the RTL before those changes.
 
 The current RTL was checked by two runs of ``.ci/run``, each with an empty HOME on a clean clone of main. The first ran on the current RTL before the last three top-level tests and the move of the remaining test inputs into ``dv/tests/cases`` (commit 923dca8), on two cores (``taskset -c 0,1``) while the other six cores carried a full-size synthesis, the full-size tests and layouts. It passed in 3,774 s: its test step ran 390 tests in 2,550 s (42 min 30 s) with 389 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers (603 s with two jobs), and ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in all 318 bins of the 41 cover points. The second ran on the last commit of the code and tests with all eight cores of the same loaded machine and passed in 2,148 s: 393 tests with 392 passes and the same expected failure in 1,272 s, all nine proof tasks, the same mutant result in 407 s, and 96.3% of the lines (3,752 of 3,895), 96.9% of the branches (1,542 of 1,591) and all 318 bins, merged from 86 top-level databases. No idle two-core machine was available, so the two-core figure is an upper bound for such a machine.
 
