@@ -1625,11 +1625,11 @@ macros, so both are flops, twice the bits of the old table.
      - ``kn_tag_ram``, T1 and T2, way-off register
      - 22,685 (34)
      - 606.8
-     - not signed off: global routing on M2 to M5 had not converged after more than an hour (about 18,000 congestion entries after 30 extra iterations) when the run was stopped; setup estimate after clock tree synthesis 60.6 at WC
+     - not signed off: with the macros in stacks around channels, global routing on M2 to M5 converged after 12 extra iterations, and the setup estimate after its repair was 20.1 at WC (section "Floorplan of kn_tp_array"); detailed routing not run yet
      - not reached
      - not reached
-     - stopped in global routing after 75 min, 1.4 GB so far
-     - ``make pnr UNIT=kn_tp_array``
+     - 32 min to global routing, 1.4 GB
+     - ``make pnr UNIT=kn_tp_array PNR_STAGE=grt``
    * - ``kn_tp_commit``
      - ``kn_tagpipe``
      - T4 commit and T5 issue
@@ -2855,6 +2855,83 @@ causes it is not known yet. ``make pnr UNIT=kn_data_bank`` writes
 clock arrival at the macros and at the flops at both corners, the worst hold
 slack at the macro inputs and the worst setup slack on ``rdata_o``.
 syn/config.mk keeps the flow's CTS arguments.
+
+Floorplan of kn_tp_array
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``kn_tp_array`` holds the 32 tag way macros and the two RRIP macros of a
+slice, all fakeregfile_128x64 (8.36 x 33.6 um), beside 2,915 um2 of standard
+cells. Every signal pin of the macro is on its left edge on M4, about 200 of
+them on 33.6 um, because the unused data bits and the 64 write mask bits are
+tied off pin by pin. A block that its parent reads routes on M2 to M5, and the
+global router then treats a macro as a blockage on every one of those layers:
+M2 to M4 are obstructed inside it, and M5 above it is closed as well, because
+it can be reached neither from M4 below nor from M6, which is outside the
+layer range. No wire of the block can cross a macro.
+
+In the first run the flow's macro placer packed the 34 macros into two blocks
+of five columns, 12.36 um apart, which leaves only the two 2 um halos between
+columns. All macros of a block were turned the same way, so each one faced
+the back of its neighbour and the pins of a column had no standard cell within
+4 um. That run was stopped in global routing after 75 minutes, with about
+18,000 gcells still over capacity after 30 extra iterations. We routed the
+placed design of that floorplan again without the clock tree (``global_route``
+with five extra iterations on ``3_place.odb``) and sorted the 18,674 gcells
+that ended over capacity by where they lie.
+
+.. list-table:: Overflow of the first kn_tp_array floorplan
+   :header-rows: 1
+
+   * - where
+     - gcells
+     - share of the overflow
+   * - over a macro, where the router has no capacity
+     - 13,496
+     - 70%
+   * - within 4 um of the pin edge of a macro
+     - 2,551
+     - 13%
+   * - within 5 um of the die edge, at the block pins
+     - 1,781
+     - 13%
+   * - other gaps beside a macro
+     - 570
+     - 3%
+   * - standard cell area
+     - 276
+     - 1%
+
+The overflow is therefore the wiring of the macro pins, which had no room
+beside the pins and was pushed over the macros. The power grid is not the
+cause: the block grid has no strap over a macro, M5 holds 4% of the overflow,
+and the standard cells fill under 10% of the core. Neither is utilization, since the
+macros with their halos cover half of the core and the rest was mostly empty.
+
+The macros are now placed by script (syn/kn_tp_array_macros.tcl, run as
+``MACRO_PLACEMENT_TCL``) on a fixed die of 205.2 x 190.08 um (syn/config.mk).
+A way keeps its two macros one above the other, and two ways make a stack of
+four. The stacks stand back to back in pairs, so every macro turns its pin edge
+toward a 16 um channel of standard cells between two pairs, or toward the core
+edge. Every second row is flipped, which puts the clock and address pins of
+both macros of a way into the gap between them. The two RRIP macros form a
+short pair in the middle, and the free space above and below it lets wires
+cross the array there as well as through the gaps between rows (5.28 um, the
+rows are on a 2.16 um grid so that the M4 pins stay on their tracks) and the
+bands of about 15 um above and below the array.
+
+The first run of this floorplan (``make pnr UNIT=kn_tp_array
+PNR_STAGE=grt``, with the port budgets measured in ``kn_tagpipe``) converged
+in global routing. It had 5,022 gcells over capacity after 5 extra
+iterations, 140 after 10 and none after 12, on every layer from M2 to M5, with
+621,499 um of wire against 720,746 um in the route of the first floorplan.
+The overflow that the iterations removed was horizontal, over the outer pairs
+of stacks, where the wires between the block pins on the left and right edges
+and the inner channels cross the array. The run took 32 minutes (global
+routing with its repair 18 minutes) with a peak of 1.4 GB. Setup repair after
+global routing started from -129.6 ps at the write address of an RRIP macro and
+ended at +20.1 ps at the slow corner, and hold repair inserted 190 buffers for
+979 endpoints under the 20 ps margin. These figures are estimates from global
+routing, not a sign-off.
 
 Not run yet
 ~~~~~~~~~~~

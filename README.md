@@ -64,7 +64,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 | not run on the current RTL | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 | 808.9 / 1,241.8 (second run; the first missed hold by 0.3 and 4.3 ps) | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
 | `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 | 782.5 / 1,242.6 (second run; the first missed hold by 0.2 ps at BC) | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 606.8 | not signed off: global routing on M2 to M5 had not converged after more than an hour (about 18,000 congestion entries after 30 extra iterations) when the run was stopped; after clock tree synthesis the setup estimate was 60.6 ps at WC | not reached | not reached | stopped in global routing after 75 min, 1.4 GB so far |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 606.8 | not signed off: with the macros in stacks around channels (second floorplan) global routing on M2 to M5 converged after 12 extra iterations, where the first floorplan had about 18,000 gcells over capacity after 30; setup estimate after its repair 20.1 ps at WC (`make pnr UNIT=kn_tp_array PNR_STAGE=grt`); detailed routing not run yet | not reached | not reached | 32 min to global routing, 1.4 GB |
 | `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 | 841.6 / 893.4 (M2-M7) | 0.0 / 0.0 | 0, 0 | 21 min, 3.3 GB |
 | `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 | 547.8 / 764.6 (M2-M7) | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
 | `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 | 313.9 / 649.6 (M2-M7) | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
@@ -105,7 +105,7 @@ Timing and synthesis
 - Each unit and block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<unit> SIZE=layout`), except kn_repl, which misses by 29.3 ps under the port budgets measured in kn_tagpipe (below). As mapped inside the layout-size kn_top, kn_mshr_cam has the least (119.9 ps). The unit slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit (kn_repl's unchanged victim path measured between -90.6 and +115.7 ps across RTL variants while the stash compare was built).
 
 Layout
-- Of the 25 layout blocks (table above), 14 are signed off: kn_mshr_list, kn_mshr_issue, kn_mem_wb, kn_mem_stat, kn_data_issue, kn_data_read and kn_data_port on the current RTL and configuration (kn_mem_wb and kn_data_read with pins on two layers per edge, the configuration of their runs, and kn_mem_wb on M2 to M7, because the parent list of kn_mem still named kn_mem_wr then), and kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_dist_rsp and kn_dist_rsp_ack on their current RTL but routed on M2 to M7 before blocks were limited to M2 to M5 for their parents (kn_tp_commit with hold met at exactly 0.0 ps). kn_ingress was signed off on a netlist before its pick change and needed 16 GB, and it has not run again. kn_mshr_list and kn_mshr_issue missed hold by 0.2 to 4.3 ps in their first runs, after the routed wires took some of the repaired hold, and passed in their second runs once the hold repair aimed 20 ps above zero (`HOLD_SLACK_MARGIN`). kn_tp_array (first run) and kn_data_bank (third run) were stopped in global routing, both with congestion on M2 to M5, and kn_dist_port (first run) was stopped in global routing with congestion iterations as well. The others have not been laid out on their current RTL: kn_mshr_cam, kn_mem_trk, kn_atomic, kn_repl, kn_data_rsp, kn_fill_merge and kn_dist_port_io. kn_data_bank failed twice before its row was registered (hold at the macros' write data pins after the macro placer spread them, then all 576 `rdata_o` outputs at -170.6 ps under the 1,280 ps budget that the registered row has now removed).
+- Of the 25 layout blocks (table above), 14 are signed off: kn_mshr_list, kn_mshr_issue, kn_mem_wb, kn_mem_stat, kn_data_issue, kn_data_read and kn_data_port on the current RTL and configuration (kn_mem_wb and kn_data_read with pins on two layers per edge, the configuration of their runs, and kn_mem_wb on M2 to M7, because the parent list of kn_mem still named kn_mem_wr then), and kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_dist_rsp and kn_dist_rsp_ack on their current RTL but routed on M2 to M7 before blocks were limited to M2 to M5 for their parents (kn_tp_commit with hold met at exactly 0.0 ps). kn_ingress was signed off on a netlist before its pick change and needed 16 GB, and it has not run again. kn_mshr_list and kn_mshr_issue missed hold by 0.2 to 4.3 ps in their first runs, after the routed wires took some of the repaired hold, and passed in their second runs once the hold repair aimed 20 ps above zero (`HOLD_SLACK_MARGIN`). kn_data_bank (third run) was stopped in global routing with congestion on M2 to M5, kn_tp_array, stopped there in its first run, converged in global routing once its macros were placed in stacks around channels and has not been routed in detail yet (*Synthesis and layout*, "Floorplan of kn_tp_array"), and kn_dist_port (first run) was stopped in global routing with congestion iterations as well. The others have not been laid out on their current RTL: kn_mshr_cam, kn_mem_trk, kn_atomic, kn_repl, kn_data_rsp, kn_fill_merge and kn_dist_port_io. kn_data_bank failed twice before its row was registered (hold at the macros' write data pins after the macro placer spread them, then all 576 `rdata_o` outputs at -170.6 ps under the 1,280 ps budget that the registered row has now removed).
 - Layout run time here is set mostly by the load of the shared machine: in the logs of `make pnr UNIT=kn_mem_stat` and `UNIT=kn_data_port` detailed routing took most of the time (kn_mem_stat 38 of 56 minutes), and the router got 0.36 to 0.52 of one core with three threads at a load of 22 to 65 on eight cores. Every OpenROAD step now runs with three threads (`NUM_CORES`), where the flow took every core before. Router memory grows with the routed die area (kn_data_port on its 125 um pin-bound die reached 6.3 GB at 20% of the first pass). Pins on two layers per edge would shrink the pin-bound dies about threefold, but in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so pins stay on M4 and M5 (*Synthesis and layout*, "Run time of a layout").
 - Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
 - A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop; its first run then failed removal by 0.3 ps at a flop that sees the clock at 166 ps. In kn_mshr_list, kn_mshr_issue and kn_mem_wb the hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay was the closest path (-0.2 and -4.3 ps before the 20 ps hold margin, 3.3 ps in kn_mem_wb).
