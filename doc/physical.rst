@@ -2875,9 +2875,10 @@ columns. All macros of a block were turned the same way, so each one faced
 the back of its neighbour and the pins of a column had no standard cell within
 4 um. That run was stopped in global routing after 75 minutes, with about
 18,000 gcells still over capacity after 30 extra iterations. We routed the
-placed design of that floorplan again without the clock tree (``global_route``
-with five extra iterations on ``3_place.odb``) and sorted the 18,674 gcells
-that ended over capacity by where they lie.
+placed design of that floorplan again by hand, without the clock tree
+(OpenROAD's ``global_route`` with five extra iterations on the ``3_place.odb``
+of ``make pnr UNIT=kn_tp_array PNR_STAGE=place``, outside make), and sorted
+the 18,674 gcells that ended over capacity by where they lie.
 
 .. list-table:: Overflow of the first kn_tp_array floorplan
    :header-rows: 1
