@@ -46,7 +46,7 @@ Each front end has a 128-slot read reorder buffer (ROB) and a 64-entry write-res
 
 The front end delimits a write burst by AWLEN and does not use WLAST. The bound checker ``kn_dist_chk`` compares the two. Strobes outside a beat's active lanes are dropped before the flit is built, and an atomic's strobes are replaced by its operand lanes. The stash bit of a flit is set only for a plain write (not an atomic) from an I/O port.
 
-Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Its beats then go out back to back, built from the slot of the line that holds each beat, and no other burst starts until its last beat has left. A line's slot is freed, and its reservation returned, as soon as the last beat taken from that line has been issued. The first slot carries the burst itself and is freed with the last beat, so a four-beat INCR burst of 64-byte beats frees its second, third and fourth slots with beats 1, 2 and 3 and its first slot with beat 3 as well. When nothing waits in the ROB, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path (the start pick is described below). A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement. The tracker entry is freed when its B enters the B output register, so it can be reused before BREADY.
+Read lines come back into their ROB slots in whatever order the slices produce them. A burst may start on the R channel once every older burst of the same ARID has finished and its own first line has arrived. Each later beat goes out once the line that holds it has arrived, built from that line's slot, so RVALID can fall between the beats of a burst while a later line is still on its way. No other burst starts until its last beat has left. A line's slot is freed, and its reservation returned, as soon as the last beat taken from that line has been issued. The first slot carries the burst itself and is freed with the last beat, so a four-beat INCR burst of 64-byte beats frees its second, third and fourth slots with beats 1, 2 and 3 and its first slot with beat 3 as well. When nothing waits in the ROB, a line that arrives for a burst that may start is written straight into the R output register instead of through the ROB RAM, which saves the RAM read cycle on the hit path (the start pick is described below). A B leaves when every line request of its burst has been acknowledged and every older burst of the same AWID has had its B. The BRESP is the worst line response and BUSER comes from the atomic's acknowledgement. The tracker entry is freed when its B enters the B output register, so it can be reused before BREADY.
 
 The bursts of one ID are chained in arrival order, in the ROB as in the tracker. Each burst has a head bit that is set once every older burst of the ID has left, so the R and B selection only looks at head bits. A new burst finds the youngest live burst of its ID (the tail) by comparing its ID with the IDs of all live tails (128 compares in the ROB, 64 in the tracker) and links behind it. We use the compare rather than a table indexed by ID because such a table needs 256 entries for the 8-bit IDs and a 256-way read and write decoder, while the compare reuses the IDs that the slots hold anyway. In the tracker a tail that leaves in the same cycle is not linked to, and the new burst is then at the head of its ID at once. The ROB links to it all the same, so that the finish stays off the tail compare, and the new burst becomes the successor that the finish registers (see below).
 
@@ -56,7 +56,7 @@ A burst whose first line waits in the ROB starts from one of three candidates, a
 
 The finish of a burst reads its link field and registers the successor. In the next cycle the successor counts as the head of its ID through that register, for the candidates, the arbiter and the bypass, and its head bit is set from the register at the end of that cycle. A stream of single-line reads on one ID therefore still leaves one burst per cycle, through the bypass or through the successor. For example, with bursts A and B of ID 3 waiting in the ROB, A starts in cycle 10 and finishes there, B is registered as the successor and starts in cycle 11, and its head bit is never set at all.
 
-This keeps the 128-slot round robin and the link read off the path into the head bits. The path used to run from the incomplete burst through the arbiter, the start and finish slots and the link field into ``head_q`` (*Synthesis and layout*, "Timing kn_top"). Now the arbiter ends at the pick register, the link read at the successor register, and the start takes registered candidates. The cost is one cycle in two rare cases, both away from the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. The unloaded read hit still goes through the bypass, and the beats of one burst still leave back to back.
+This keeps the 128-slot round robin and the link read off the path into the head bits. The path used to run from the incomplete burst through the arbiter, the start and finish slots and the link field into ``head_q`` (*Synthesis and layout*, "Timing kn_top"). Now the arbiter ends at the pick register, the link read at the successor register, and the start takes registered candidates. The cost is one cycle in two rare cases, both away from the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. The unloaded read hit still goes through the bypass, and the later beats of a burst do not wait for the arbiter.
 
 The ROB lines are a 1R1W RAM of 128 x 514 bits, the line data with its RRESP, written when the line arrives and read when a beat from it is issued. Its read register is the R data and RRESP register, and a line that goes through the bypass takes its data and RRESP from a register of its own. The burst descriptors (128 x 44 bits: the ARID, the beat length and the slot of each beat, written with the last line request and read when the burst starts) are a second 1R1W RAM. The atomic results of the tracker (64 x 64 bits) are a 1R1W RAM too, written by the acknowledgement and read when the B is selected. At 4,096 bits it exactly fills one fakeregfile macro, which the ASAP7 RAM wrapper uses from that size on. The other per-slot tables stay in flops because they are read in the cycle they are needed. The ROB's ID-or-link fields (128 x 8 bits) feed the tail compare and are read when a burst finishes, so that its successor is registered in that cycle. A RAM read there would leave a one-cycle gap between two bursts of one ID, which halves a stream of single-line reads on one ID.
 
@@ -288,7 +288,7 @@ ECC injection is done at the RAM write ports of the slice named in ECC_INJECT. T
 Replacement and partitions
 ==========================
 
-The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the first candidate with the highest RRPV, aging only the candidates. Every read or write hit sets RRPV to 0 unless it carries the no-allocate hint, and allocations insert at the RRPV of the allocation hint.
+The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the lowest candidate with the highest RRPV, aging only the candidates. Every read or write hit sets RRPV to 0 unless it carries the no-allocate hint, and allocations insert at the RRPV of the allocation hint.
 
 Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask and capacity quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and every stash quota in flops beside its stash occupancy counter (see Stashing). ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state, and both parts take it in that cycle.
 

@@ -307,7 +307,7 @@ Write data uses the byte lanes of its address (lane = address[5:0]), as AXI4 pla
 
 A port accepts W beats only for the oldest write whose AW it has accepted and whose beats are not all in. It takes the number of beats from AWLEN and does not use WLAST, which the master must still set on exactly the last beat as AXI4 requires.
 
-A port reserves a slot of its 128-line read reorder buffer for every line request of a read burst and one entry of its 64-entry write-response tracker for every write burst. It accepts an AR only while at least 4 slots are free, whatever the length of the burst, so even a one-line read waits while only 1 to 3 slots are free. It accepts an AW only while a tracker entry is free. A tracker entry is freed when its B is presented, before the B handshake. A port therefore has at most 128 read line requests outstanding and at most 64 write bursts whose B has not been presented.
+A port reserves a slot of its 128-line read reorder buffer for every line request of a read burst and one entry of its 64-entry write-response tracker for every write burst. It accepts an AR only while at least 4 slots are free, whatever the length of the burst, so even a one-line read waits while only 1 to 3 slots are free. It accepts an AW only while a tracker entry is free. A tracker entry is freed when its B is presented, before the B handshake. A reorder-buffer slot is freed when the last beat taken from its line request is presented on R, before the R handshake, except that the slot of a burst's first line request is freed with the burst's last beat. A port therefore has at most 128 read line requests outstanding and at most 64 write bursts whose B has not been presented.
 
 Responses
 =========
@@ -401,7 +401,7 @@ Ordering
 
 The block keeps the AXI4 ordering rules of each request port, across slices too.
 
-* Read bursts of one port with the same ARID return in AR order, even when their lines live in different slices. The beats of one burst leave back to back, and bursts never interleave on a port's R channel.
+* Read bursts of one port with the same ARID return in AR order, even when their lines live in different slices. Bursts never interleave on a port's R channel. A burst starts once its first line request has its data, so RVALID can fall between its beats while a later line request's data is still on its way.
 * Write bursts of one port with the same AWID get their B responses in AW order.
 * Bursts with different IDs, and bursts of different ports, are not ordered against each other.
 * The read and write channels are independent. A read whose AR handshake comes after the B handshake of a write returns that write's bytes or newer ones, whichever port the two used.
@@ -469,7 +469,7 @@ The memory sees these transactions:
    * - write-back
      - eviction of a dirty line and cleaning by a maintenance command. Every strobe is set except those of granules that hold an uncorrectable error.
    * - write-around
-     - a write that misses and does not allocate (I/O write without stash hint, stash over its quota, no-allocate hint, no allocation candidate). It carries the request's own bytes and strobes.
+     - a write that misses and does not allocate (I/O write without stash hint other than an atomic, stash over its quota, no-allocate hint, no allocation candidate). It carries the request's own bytes and strobes.
    * - no-allocate merge
      - an atomic miss with the no-allocate hint, after its fill. Its data is the merged line, and its strobes are set for the atomic's operand bytes and the bytes of the writes that joined the miss. If the fill failed or nothing was merged, the write is still sent with every strobe clear.
 
@@ -508,10 +508,10 @@ Every request carries a partition ID in AxUSER[5:0], and every line in a slice r
 Victims
 -------
 
-A miss of partition p that may allocate picks its victim among the candidates, which are the ways in p's mask that are powered and do not hold a pending line. An invalid candidate is taken first (the lowest one), and otherwise the first candidate with the largest RRPV, after aging the candidates as 2-bit RRIP does. Every read or write hit, atomics and stashes included, sets the line's RRPV to 0 unless the request carries the no-allocate hint. The quota then applies as follows.
+A miss of partition p that may allocate picks its victim among the candidates, which are the ways in p's mask that are powered and do not hold a pending line. No bound is given on how long a fetched line stays pending after the R handshake of its fill, so the victim choice in a set is free while a line filled in it may still be pending. An invalid candidate is taken first (the lowest one), and otherwise the lowest candidate with the largest RRPV, after aging the candidates as 2-bit RRIP does. Every read or write hit, atomics and stashes included, sets the line's RRPV to 0 unless the request carries the no-allocate hint. The quota then applies as follows.
 
 * Below its quota, p allocates in any candidate.
-* At its quota, p may only replace one of its own lines among the candidates. If it has none there but owns lines in other powered, not pending ways of the set, it evicts one of those and the miss is served without allocation.
+* At its quota, the candidates are p's own lines among them, and the victim is chosen from those by the rule above, aging only them. If p has none there but owns lines in other powered, not pending ways of the set, it evicts one of those and the miss is served without allocation.
 * Above its quota, which happens after the quota is lowered, p evicts one of its own lines in the set (a way outside its mask first) and the miss is served without allocation.
 * Below its quota with no candidate, p evicts nothing and the miss is served without allocation. At or above its quota, p evicts only as in the two cases above, and with no own line to evict the miss is likewise served without allocation.
 
@@ -551,7 +551,7 @@ A stash is charged to the partition that owns the line after the stash. On a mis
    * - charged partition at or above its stash quota
      - written, stash bit left as it was
      - written around to memory
-   * - I/O write without stash hint
+   * - I/O write without stash hint other than an atomic
      - written
      - written around to memory
 
@@ -588,7 +588,7 @@ Policy summary
    * - any write, no-allocate hint
      - written
      - written around
-   * - atomic
+   * - atomic (any port)
      - read-modify-write with the ALU
      - allocate with fetch, ALU applied to the fetched line
    * - atomic, no-allocate hint
@@ -626,14 +626,14 @@ A write that sets bit w powers way w up. Each slice writes every tag entry of th
 Scrubber
 ========
 
-When SCRUB_CTRL.ENABLE is set, each slice offers one scrub step for picking every INTERVAL cycles, stepping through ways within a set and then through sets, and wrapping at the end. A step looks up the tag entries of its set like any lookup and reads the data row of its way if the way is powered, valid and not pending. It corrects what it can (by an ECC correction) and reports every error with ERR_LOG_INFO.SCRUB set. Scrub steps are internal operations and share pick slots according to INTERNAL_SHARE. The interval counts from the cycle in which a step is offered, and the next step is offered only after the previous one has been picked. A step that waits for a pick slot therefore delays the next one only when it waits longer than the interval. No step is offered while a maintenance walk is waiting for its last operations. A full pass at the full size takes 32,768 steps.
+When SCRUB_CTRL.ENABLE is set, each slice offers one scrub step for picking every INTERVAL cycles, stepping through ways within a set and then through sets, and wrapping at the end. After reset the scrubber starts at set 0, way 0, and when it is enabled again it resumes where it stopped. A step looks up the tag entries of its set like any lookup and reads the data row of its way if the way is powered, valid and not pending. It corrects what it can (by an ECC correction) and reports every error with ERR_LOG_INFO.SCRUB set. Scrub steps are internal operations and share pick slots according to INTERNAL_SHARE. The interval counts from the cycle in which a step is offered, and the next step is offered only after the previous one has been picked. A step that waits for a pick slot therefore delays the next one only when it waits longer than the interval. No step is offered while a maintenance walk is waiting for its last operations. A full pass at the full size takes 32,768 steps.
 
 Reset and initialization
 ========================
 
 The block has one clock and one reset, so a reset always resets the whole block. Asserting ``rst_ni`` abandons every transaction in flight on every request port and memory port and every APB access, and it loses the cache contents (dirty lines included), the monitors, the error log, the counters and every register. The request masters, the memory and the APB master must therefore be reset together with the block. During reset every valid output and ``irq_o`` is low.
 
-After ``rst_ni`` is deasserted, each slice writes every tag entry invalid (``NUM_SETS`` cycles) and writes all 64 entries of its partition table copy with the reset values. Until every slice has finished, ``s_axi_awready_o``, ``s_axi_wready_o`` and ``s_axi_arready_o`` stay low, the memory ports issue nothing, and APB accesses are held with ``PREADY`` low. Initialization ends within ``NUM_SETS`` + 64 cycles of the deassertion, and a request or APB access presented in the first cycle after it ends is accepted normally.
+After ``rst_ni`` is deasserted, each slice writes every tag entry invalid (``NUM_SETS`` cycles) and writes all 64 entries of its partition table copy with the reset values. Until every slice has finished, ``s_axi_awready_o``, ``s_axi_wready_o`` and ``s_axi_arready_o`` stay low, the memory ports issue nothing, and APB accesses are held with ``PREADY`` low. Initialization ends within ``NUM_SETS`` + 64 cycles of the deassertion, and a request or APB access presented in the first cycle after it ends is accepted normally. An APB access held over initialization completes one cycle after the request-port readies rise.
 
 Performance
 ===========
@@ -666,7 +666,7 @@ A line request that a slice cannot serve at once (for example because its MSHR's
 Registers
 =========
 
-The register block is an APB4 slave on ``clk_i`` with 32-bit registers at word offsets in a 64 KiB space. An access completes with no wait state unless noted below. Writes must use ``PSTRB`` 4'b1111. ``PPROT`` is ignored. Reserved bits read as zero and ignore writes. A write-only register (access WO) reads as zero without error.
+The register block is an APB4 slave on ``clk_i`` with 32-bit registers at word offsets in a 64 KiB space. An access completes with no wait state unless noted below. A write with no wait state takes effect at the end of its setup phase. Writes must use ``PSTRB`` 4'b1111. ``PPROT`` is ignored. Reserved bits read as zero and ignore writes. A write-only register (access WO) reads as zero without error.
 
 ``PSLVERR`` is asserted, and the access has no effect, for:
 
@@ -907,7 +907,7 @@ Interrupts
      - POWER_DONE
      - a way power change completes
 
-A status bit is set by its event whether or not it is enabled, and stays set until software writes 1 to it. An event in the same cycle as the clearing write leaves the bit set. The interrupt output is ``irq_o = |(IRQ_STATUS & IRQ_ENABLE)``, taken from a register, so it follows a change of either register one cycle later. ``irq_o`` is a level and stays high until the enabled bits are cleared.
+A status bit is set by its event whether or not it is enabled, and stays set until software writes 1 to it. An event in the same cycle as the clearing write leaves the bit set. The interrupt output is ``irq_o = |(IRQ_STATUS & IRQ_ENABLE)``, taken from a register, so it follows a write of IRQ_STATUS or IRQ_ENABLE at the clock edge that completes the write, and an event one cycle after the event sets its bit. ``irq_o`` is a level and stays high until the enabled bits are cleared.
 
 Error counters and error log
 ----------------------------

@@ -215,7 +215,7 @@ Stash occupancy follows the same ceiling against the stash quota, and it never e
 
 Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to the model, which then gets every line request as the monitor reports it. The ledger applies the requests in that order, so the test keeps requests that can meet on a line or a quota apart in time or on one port. It allocates as section "Victims" of *Knighton-LLC interface* says, as long as that needs no RRIP state, and raises ``LedgerLimit`` when a miss would have to choose a victim among two or more valid candidates by their RRPVs, or when a request meets an exclusive monitor, a memory error or an uncorrectable error. For every slice and partition it then gives occupancy, stash occupancy, hits and misses.
 
-The random and all-feature tests follow the ledger under traffic with ``LedgerTraffic``. Partitions 6 to 9, which no other request of these tests carries, get way masks, capacity quotas and stash quotas drawn from their case table, and their requests go to ten sets of every slice that no other step of the test reaches, two lines per set. Core and I/O reads, core writes, I/O writes, stashes and 64-bit atomic adds, full and partial, with every hint and any of the four partitions, run from every port, up to four at a time. A stash of one partition therefore often lands on a line that another partition owns. Two requests in flight together never share a set, nor the counters of a partition in a slice (their own partition and every partition that owns a line of their set), so the order in which a slice applies them changes no counter, and each is applied to the ledger when its response arrives. With two lines per set a miss never chooses among valid candidates by RRPV. A miss that fetches keeps its line pending until the fill is written, a little after its response, and a pending way is no victim candidate. *Knighton-LLC interface* does not say how long that takes, so the next request to a set waits 64 cycles after the last response in it.
+The random and all-feature tests follow the ledger under traffic with ``LedgerTraffic``. Partitions 6 to 9, which no other request of these tests carries, get way masks, capacity quotas and stash quotas drawn from their case table, and their requests go to ten sets of every slice that no other step of the test reaches, two lines per set. Core and I/O reads, core writes, I/O writes, stashes and 64-bit atomic adds, full and partial, with every hint and any of the four partitions, run from every port, up to four at a time. A stash of one partition therefore often lands on a line that another partition owns. Two requests in flight together never share a set, nor the counters of a partition in a slice (their own partition and every partition that owns a line of their set), so the order in which a slice applies them changes no counter, and each is applied to the ledger when its response arrives. With two lines per set a miss never chooses among valid candidates by RRPV. A miss that fetches keeps its line pending until the fill is written, a little after its response, and a pending way is no victim candidate. *Knighton-LLC interface* leaves the victim choice in a set free while a line filled in it may still be pending, so the next request to a set waits 64 cycles after the last response in it.
 
 The entries of these partitions are rewritten under traffic. A request in flight while its entry is written may be decided with the old or the new one (*Knighton-LLC interface*, sections "Partition table" and "Stashing"). ``LedgerBranches`` therefore applies it once with every entry that was current at some cycle between its AR or AW handshake and its response, for its own partition and for the partition that owns its line, and keeps every state that results, merging equal ones. After each such write, once none of the ledger's requests is in flight, the test reads MON_OCCUPANCY, MON_STASH_OCCUPANCY, MON_HITS and MON_MISSES of the four partitions in every slice, keeps the states that give those values and fails when none does. Only the ledger's own requests change these counters, so the read is exact while the rest of the traffic runs. The same samples go through the capacity and stash ceilings of ``QuotaChecker``. A maintenance command or way power change first waits until none of the ledger's requests is in flight, and those requests then wait until it has completed. The ledger drops or cleans the lines in the command's scope, or drops the lines of the ways powered down. A reset restarts the ledger from the reset entries. Under the key ``ledger`` the random test writes to its ``checks_seed<seed>.json``, and the all-feature test to its ``steps_seed<N>.json``, the number of requests, table writes, counter reads and requests that forked the ledger, and how often each victim and stash rule decided an outcome.
 
