@@ -108,18 +108,32 @@ check-builds:
 	  done; \
 	done
 
-# The lint runs are independent, so they go side by side like elab
+# The lint runs are independent, so they go side by side like elab. A build
+# with bound checkers also reads their waivers, which must hide the checkers'
+# synchronous sampling of the reset at the design's reset net. Every shipped
+# build with checkers is therefore linted by Verilator once more without them
+# and their waivers (lint-design-NAME), so that a synchronous use of the reset
+# in the design fails lint.
 LINT_JOBS ?= $(NPROC)
+DESIGN_LINT_BUILDS := $(foreach b,$(SHIPPED_BUILDS),$(if $($(b)_LINT_FILES),$(b)))
 lint: check-builds
-	$(MAKE) --no-print-directory -j $(LINT_JOBS) -Otarget lint-format lint-verible $(addprefix lint-,$(BUILDS))
+	$(MAKE) --no-print-directory -j $(LINT_JOBS) -Otarget lint-format lint-verible \
+	  $(addprefix lint-design-,$(DESIGN_LINT_BUILDS)) $(addprefix lint-,$(BUILDS))
 
 lint-%: check-builds
 	verilator --lint-only -Wall --assert rtl/lint_waivers.vlt \
+	  $(if $($*_LINT_FILES),rtl/lint_waivers_checkers.vlt) \
 	  $(addprefix -f ,$(or $($*_VLINT_FILES),$($*_FILES)) $($*_LINT_FILES)) \
 	  $(if $($*_TOP),--top-module $($*_TOP)) \
 	  $(addprefix -G,$($*_VLINT_PARAMS))
 	slang -q -Werror --error-limit=0 \
 	  $(addprefix -f ,$($*_FILES) $($*_LINT_FILES)) $(if $($*_TOP),--top $($*_TOP))
+
+lint-design-%: check-builds
+	verilator --lint-only -Wall --assert rtl/lint_waivers.vlt \
+	  $(addprefix -f ,$(or $($*_VLINT_FILES),$($*_FILES))) \
+	  $(if $($*_TOP),--top-module $($*_TOP)) \
+	  $(addprefix -G,$($*_VLINT_PARAMS))
 
 lint-format:
 	@[ -n "$(RTL_SOURCES)" ] || { echo "no RTL under rtl/"; exit 1; }

@@ -168,7 +168,7 @@ It runs `lint`, `test`, `elab`, `formal`, `mutants-ci` and `coverage` in that or
 
 | target | what it checks |
 | --- | --- |
-| `lint` | Verible format and lint over rtl/, then Verilator `-Wall` and slang on every build listed in the Makefile, side by side (`LINT_JOBS`, default one per core); waivers are in rtl/lint_waivers.vlt or inline, each with its reason |
+| `lint` | Verible format and lint over rtl/, then Verilator `-Wall` and slang on every build listed in the Makefile, side by side (`LINT_JOBS`, default one per core); waivers are in rtl/lint_waivers.vlt, in rtl/lint_waivers_checkers.vlt for the builds with bound checkers, or inline, each with its reason; a shipped build with checkers is also linted by Verilator without them and their waivers, so that a synchronous use of the reset in the design fails |
 | `test` | every pytest test under dv/ except those marked `full`, in parallel (`TEST_JOBS`, default one per core), the longest first by the previous run's timing log (CPU seconds of every build and run in build/coverage/sim/cpu_times.jsonl), from random initial state with assertions on, on models built with Verilator line coverage so that `coverage` needs no second run; the top-level tests run at the layout size; tests marked xfail are known issues |
 | `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net; the whole design is read flattened at the layout size, and at the full size kn_slice is read once on its own and kn_top with the sixteen slices as black boxes; the builds run side by side |
 | `mutants-ci` | the mutant rows of the units listed in dv/mutants_enabled.txt (every unit) must each be killed by their test or proved equivalent by the eqy or sby proof that their row names, `MUTANT_JOBS` (default one per core) at a time, the longest first |
