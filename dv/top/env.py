@@ -9,7 +9,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.apb import Apb4Bus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster
@@ -123,8 +123,12 @@ class KnTb:
 
     # Reset
 
-    async def reset(self, cycles=8):
-        """Assert reset, then release it; returns the cycle of the release edge."""
+    async def reset(self, cycles=8, between_edges=False):
+        """Assert reset, then release it; returns the cycle of the release edge.
+
+        With between_edges, rst_n rises at the next falling edge and the call
+        returns there, with the cycle of the rising edge before the release.
+        """
         self.dut.rst_n.value = 0
         await self.cycles(cycles)
         self.model.reset(self.memory_line)
@@ -136,8 +140,11 @@ class KnTb:
             checker.reads.clear()
             checker.writes.clear()
             checker.lines_busy.clear()
+        if between_edges:
+            await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
-        await RisingEdge(self.dut.clk)
+        if not between_edges:
+            await RisingEdge(self.dut.clk)
         self.last_progress = self.now()
         return self.now()
 
