@@ -222,7 +222,7 @@ The entries of these partitions are rewritten under traffic. A request in flight
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 428 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 433 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -245,7 +245,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 91
+     - 96
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -259,14 +259,14 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 417 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
+``make test`` runs ``pytest -m "not full" dv``, which is 422 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
 
 Sizes
 -----
 
 The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 request ports (1 core port), 2 slices and 256 sets per slice, and it is what CI runs (``make test`` and ``make coverage``). The full build has 10 request ports (8 core ports), 16 slices and 2,048 sets per slice. Tests marked ``full`` run on it with ``make test-full``, one at a time and outside CI, because its Verilator model alone takes longer to build than the CI budget allows. A full-size test runs the cocotb test of the layout test with the same name and keeps its results in ``build/<test>_full/``.
 
-``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 91 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
+``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 96 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
 
 .. list-table::
    :header-rows: 1
@@ -305,6 +305,12 @@ The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 r
    * - ``test_random.py``
      - ``test_random_hot_lines_layout``, ``test_random_long_layout``, ``test_random_ledger_layout``
      - ``test_random_hot_lines_full``
+   * - ``test_regulator.py``
+     - ``test_regulator_bound_mask_quota_rewrites``, ``test_regulator_bound_every_window``
+     - none
+   * - ``test_reset_release.py``
+     - ``test_apb_access_at_reset_release[1]``, ``test_apb_access_at_reset_release[2]``, ``test_apb_access_at_reset_release[3]``
+     - none
    * - ``test_review3.py``
      - ``test_power_down_dirty_way``, ``test_fill_errors_mshr_full``, ``test_read_hit_behind_locked_bank``, ``test_merge_walk_beside_locked_row``, ``test_exclusive_miss_then_hit_same_id``, ``test_monitor_counts_after_reset``, ``test_exclusive_write_across_retirement``
      - none
@@ -467,6 +473,10 @@ Every top-level test also makes the checks of every test (see What every test ch
      - full
      - initialization of 2,048 sets within ``NUM_SETS`` + 64 cycles, and writes from all ten ports in flight at the second reset
      - see Sizes
+   * - ``test_apb_access_at_reset_release[1]``, ``[2]``, ``[3]``
+     - layout
+     - ``rst_ni`` is released between two rising edges, a read waits on port 0, and an APB read of ID is driven by hand so that the first, second or third rising edge after the release samples its setup phase. The read must be held and complete one cycle after the AR handshake of port 0, which must come within ``NUM_SETS`` + 64 cycles of the release, with 0x4B4E4C43 and PSLVERR 0. After a reset of its own, a write of MAINT_BASE_LO set up at the same edge must do the same and read back. An access still waiting 300 cycles past the bound counts as lost and is ended by the next reset (``test_reset_release.py``, ``cocotb_reset_release.py``, ``top_reset_release.toml``).
+     - ``[3]`` passed. ``[1]`` and ``[2]`` fail on the current RTL: the read and the write are never answered, while the AR of port 0 is taken 260 cycles after the release
    * - ``test_smoke_axi_master``
      - layout
      - the stock ``AxiMaster`` on every port, unaligned INCR writes and reads to every slice, data read back
@@ -687,6 +697,14 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - 200 misses against 128 + T / 256 tokens in 2,000 cycles stay within the same bound; at least 986 of the other partition's 1,000 reads are served in the window (a bound derived in the test from the regulator settings, since the interface gives no figure), and its hits plus misses equal the model's 1,032 line requests with at most 64 misses
      - passed
+   * - ``test_regulator_bound_mask_quota_rewrites``
+     - layout
+     - PART_REGULATOR of partition 20 at ENABLE, BURST 4 and RATE 1, and port 0 offers a read of a new line of partition 20 in slice 0 in every cycle for 6,000 cycles, with memory answering in 30 cycles. Every 200 cycles PART_QUOTA or PART_WAY_MASK of the partition, in turn, is written with the value it holds. The memory reads of slice 0 are the partition's misses, because nothing else runs, and over every window between two of them the count stays within BURST + RATE x (T / 256 + 1) + 16. MON_MISSES must equal the reads offered and the memory reads, with no hit (``test_regulator.py``, ``cocotb_regulator.py``, ``top_regulator.toml``)
+     - fails on the current RTL: 241 misses in 5,808 cycles, where the bound of that window is 43
+   * - ``test_regulator_bound_every_window``
+     - layout
+     - the same stream without the rewrites
+     - passed: 28 misses in 5,107 cycles, and every window stays at least 12 misses below its bound
    * - ``test_partition_isolation``
      - layout
      - the isolation target (see Performance)
