@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests pass on the current RTL (`make test-full`) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests passed on commit 57b35af (`make test-full`) |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage and a bank row register, read-modify-write row locks, 8-entry response FIFOs | built and tested |
@@ -31,104 +31,96 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the last `.ci/run` on eight cores, on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full` on the current RTL (*Knighton-LLC verification plan*, sections "Status" and "Sizes"). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
+No figure below has been measured on the current RTL yet. The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the `.ci/run` of commit 1499db1, and the full-size figures (10 request ports, 16 slices of 2,048 sets) from `make test-full` on commit 57b35af. Since both runs, kn_repl, kn_tagpipe, kn_data_issue and two checkers have changed (*Knighton-LLC verification plan*, "Status"). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
 
-| figure | target | measured | make target |
+| figure | target | measured | make target, commit |
 | --- | --- | --- | --- |
-| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test` (test_read_hits) |
-| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.905 | `make test` (test_hit_mix_strobed) |
-| one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test` (test_full_line_write_stream) |
-| streaming misses, clean victims | >= 0.70 lines/cycle | 0.718 | `make test` (test_miss_stream_clean) |
-| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.708 | `make test` (test_miss_stream_clean_with_hits) |
-| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.695 | `make test` (test_miss_stream_dirty) |
-| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 14 | `make test` (test_hit_latency) |
-| dirty evictions in flight, one slice, memory holding W and then B for 500 cycles | >= 32 | 32 with W held, 64 with B held | `make test` (test_dirty_evictions_in_flight) |
-| misses in flight, one slice, memory reads at 400 cycles | 64 | 64 | `make test` (test_misses_in_flight) |
-| read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-full` (test_read_hits_full) |
-| 2:1 read:write hit mix, full size, seven reading core ports and one writing | >= 0.85 lines/cycle | 0.901 | `make test-full` (test_hit_mix_strobed_full) |
-| streaming misses, clean victims, full size | >= 0.70 lines/cycle | 0.726 | `make test-full` (test_miss_stream_clean_full) |
-| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | 0.697 | `make test-full` (test_miss_stream_dirty_full) |
-| unloaded read-hit latency, full size, worst of 10 ports and 16 slices | <= 14 cycles | 14 | `make test-full` (test_hit_latency_full) |
-| partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test` (test_partition_isolation) |
-| MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` (test_mshr_mem[test_reuse_period]) |
+| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test`, 1499db1 (test_read_hits) |
+| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.905 | `make test`, 1499db1 (test_hit_mix_strobed) |
+| one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test`, 1499db1 (test_full_line_write_stream) |
+| streaming misses, clean victims | >= 0.70 lines/cycle | 0.718 | `make test`, 1499db1 (test_miss_stream_clean) |
+| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.708 | `make test`, 1499db1 (test_miss_stream_clean_with_hits) |
+| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.695 | `make test`, 1499db1 (test_miss_stream_dirty) |
+| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 14 | `make test`, 1499db1 (test_hit_latency) |
+| dirty evictions in flight, one slice, memory holding W and then B for 500 cycles | >= 32 | 32 with W held, 64 with B held | `make test`, 1499db1 (test_dirty_evictions_in_flight) |
+| misses in flight, one slice, memory reads at 400 cycles | 64 | 64 | `make test`, 1499db1 (test_misses_in_flight) |
+| read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-full`, 57b35af (test_read_hits_full) |
+| 2:1 read:write hit mix, full size, seven reading core ports and one writing | >= 0.85 lines/cycle | 0.901 | `make test-full`, 57b35af (test_hit_mix_strobed_full) |
+| streaming misses, clean victims, full size | >= 0.70 lines/cycle | 0.726 | `make test-full`, 57b35af (test_miss_stream_clean_full) |
+| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | 0.697 | `make test-full`, 57b35af (test_miss_stream_dirty_full) |
+| unloaded read-hit latency, full size, worst of 10 ports and 16 slices | <= 14 cycles | 14 | `make test-full`, 57b35af (test_hit_latency_full) |
+| partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test`, 1499db1 (test_partition_isolation) |
+| MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test`, 1499db1 (test_mshr_mem[test_reuse_period]) |
 
 ## Layout blocks
 
-The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 blocks, each a module of the design under the 40,000-cell limit of one run (*Synthesis and layout*, "Layout blocks"). Cells include macros; synthesis slack is the worst at the slow corner from `make synth UNIT=<block> SIZE=layout` on the current RTL; the layout columns come from `make pnr UNIT=<block>`. Blocks now route on M2 to M5 under a power grid of their own, so that a parent can read them as macros (*Synthesis and layout*, "Hierarchical layout"); a row marked "M2-M7" was signed off before that rule and must be laid out again before its parent can use it.
+The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 blocks, each a module of the design under the 40,000-cell limit of one run (*Synthesis and layout*, "Layout blocks"). Cells (macros included) and synthesis slack, the worst at the slow corner, come from `make synth UNIT=<block> SIZE=layout`, and the layout columns from `make pnr UNIT=<block>`, each on the commit named in its cell. A block signed off on a commit whose RTL of that block is unchanged in the current tree is signed off on the current RTL. Blocks route on M2 to M5 under a power grid of their own, so that a parent can read them as macros (*Synthesis and layout*, "Hierarchical layout"). A layout marked M2-M7 was routed before that rule and must be repeated before its parent can use it. A layout marked "common budgets" was made before its parent's port budgets were measured (*Synthesis and layout*, "Constraints").
 
-| block | holds | cells (macros) | synthesis slack (ps) | setup WC / BC (ps) | hold WC / BC (ps) | unrouted, DRC | layout time, peak memory |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 8,034 (2) | 692.4 | 435.8 / 780.6 (M2-M7) | 13.0 / 8.7 | 0, 0 | 2 h 53 min, 4.8 GB |
-| `kn_maint` | the whole unit | 4,219 (0) | 836.9 | 622 / 894 (M2-M7) | 19.3 / 24.3 | 0, 0 | 31 min, 5.4 GB |
-| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 31,243 (10) | 389.3 | 12.9 / 479 (M2-M7, netlist before the ingress pick change) | 26.1 / 16.3 | 0, 0 | 2 h 51 min, 16 GB |
-| `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 | not run on the current RTL | | | |
-| `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 | 808.9 / 1,241.8 (second run; the first missed hold by 0.3 and 4.3 ps) | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
-| `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 | 782.5 / 1,242.6 (second run; the first missed hold by 0.2 ps at BC) | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 606.8 | not signed off: with the macros in stacks around channels (second floorplan) global routing on M2 to M5 converged after 12 extra iterations, where the first floorplan had about 18,000 gcells over capacity after 30; setup estimate after its repair 20.1 ps at WC (`make pnr UNIT=kn_tp_array PNR_STAGE=grt`); detailed routing not run yet | not reached | not reached | 32 min to global routing, 1.4 GB |
-| `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 | 841.6 / 893.4 (M2-M7) | 0.0 / 0.0 | 0, 0 | 21 min, 3.3 GB |
-| `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 | 547.8 / 764.6 (M2-M7) | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
-| `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 | 313.9 / 649.6 (M2-M7) | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
-| `kn_atomic` | part of `kn_tagpipe`: exclusive monitors and their T3 match register | 29,775 (0) | 408.1 | not run on the current RTL | | | |
-| `kn_repl` | part of `kn_tagpipe`: partition table, counters, stash quotas and victim choice | 36,853 (5) | -29.3 (known issue) | not run on the current RTL | | | |
-| `kn_mem_wb` | part of `kn_mem`: write-back data entries, data RAM, W beat, forward copies | 5,997 (9) | 786.0 | 670.1 / 1,200.5 (M2-M7, pins on two layers per edge) | 26.0 / 3.3 | 0, 0 | 23 min, 4.6 GB |
-| `kn_mem_trk` | part of `kn_mem`: write tracking, issue and read-port pick, AW queue with RAM copies, B | 29,863 (2) | 204.2 | not run on the current RTL | | | |
-| `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 | 1,006.5 / 1,453.4 | 3.3 / 14.8 | 0, 0 | 56 min, 3.6 GB |
-| `kn_data_bank` | part of `kn_data`: one bank with its queue, command register and row register | 27,128 (48) | 609.1 | not signed off yet: the third run, the first with the registered row, met setup by 1.8 ps at WC after the repair of clock tree synthesis (the earlier runs had `rdata_o` at -170.6 ps there) and hold by 20 ps after 3,426 hold buffers, and was in global routing with congestion iterations when it was stopped | not reached | not reached | stopped in global routing |
-| `kn_data_issue` | part of `kn_data`: bank issue | 2,535 (0) | 85.1 | 22.2 / 513.4 (earlier budgets) | 32.8 / 29.3 | 0, 0 | 8 min, 1.9 GB |
-| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 507.9 | 134.6 / 498.5 (third run; pins on M4 and M5) | 44.6 / 32.7 | 0, 0 | 47 min, 10.3 GB |
-| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 51.9 | 50.6 / 677.0 (pins on two layers per edge, earlier budgets) | 29.6 / 21.3 | 0, 0 | 30 min, 8.5 GB |
-| `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 | not run | | | |
-| `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 | not run | | | |
-| `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,358 (11) | 499.7 | not signed off: its first run on the current RTL was stopped in global routing with congestion iterations | | | |
-| `kn_dist_port_io` | part of `kn_dist`: I/O port, the same modules | 37,051 (11) | 480.6 | not run on the current RTL | | | |
-| `kn_dist_rsp` | part of `kn_dist`: read-line lane | 13,977 (18) | 827.7 | 585.7 / 1,121.2 (M2-M7) | 6.1 / 1.4 | 0, 0 | 4 h 18 min, 10.3 GB |
-| `kn_dist_rsp_ack` | part of `kn_dist`: acknowledgement lane | 8,051 (0) | 1,023.3 | 647.2 / 1,176.3 (M2-M7) | 3.1 / 8.8 | 0, 0 | 1 h 48 min, 4.5 GB |
+| block | holds | cells (macros) | synthesis slack (ps) | layout | setup WC / BC (ps) | hold WC / BC (ps) | unrouted, DRC | layout time, peak memory |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 8,034 (2) | 692.4 (8704374) | signed off, 4e81040, M2-M7 | 435.8 / 780.6 | 13.0 / 8.7 | 0, 0 | 2 h 53 min, 4.8 GB |
+| `kn_maint` | the whole unit | 4,219 (0) | 836.9 (8704374) | signed off, f06ffdb, M2-M7 | 622 / 894 | 19.3 / 24.3 | 0, 0 | 31 min, 5.4 GB |
+| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 31,243 (10) | 389.3 (8704374) | not run on the current RTL | | | | |
+| `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 (3c0f9e9) | not run | | | | |
+| `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 (3c0f9e9) | signed off, 8100042 | 808.9 / 1,241.8 | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
+| `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 (3c0f9e9) | signed off, 8100042 | 782.5 / 1,242.6 | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 606.8 (0596c0b) | not signed off: global routing only, bdd4416 (`PNR_STAGE=grt`), setup estimate 20.1 ps at WC | not reached | not reached | | 32 min to global routing, 1.4 GB |
+| `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 (0596c0b) | not run on the current RTL | | | | |
+| `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 (0596c0b) | signed off, 6573b7c, M2-M7, common budgets | 547.8 / 764.6 | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
+| `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 (0596c0b) | signed off, 05765c7, M2-M7, common budgets | 313.9 / 649.6 | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
+| `kn_atomic` | part of `kn_tagpipe`: exclusive monitors and their T3 match register | 29,775 (0) | 408.1 (0596c0b) | not run | | | | |
+| `kn_repl` | part of `kn_tagpipe`: partition table, counters, stash quotas and victim choice | 37,428 (5) | 60.5 (916c803) | not run | | | | |
+| `kn_mem_wb` | part of `kn_mem`: write-back data entries, data RAM, W beat, forward copies | 5,997 (9) | 786.0 (3c0f9e9) | signed off, 8100042, M2-M7, pins on two layers per edge | 670.1 / 1,200.5 | 26.0 / 3.3 | 0, 0 | 23 min, 4.6 GB |
+| `kn_mem_trk` | part of `kn_mem`: write tracking, issue and read-port pick, AW queue with RAM copies, B | 29,863 (2) | 204.2 (3c0f9e9) | not run | | | | |
+| `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 (8704374) | signed off, f82987d | 1,006.5 / 1,453.4 | 3.3 / 14.8 | 0, 0 | 56 min, 3.6 GB |
+| `kn_data_bank` | part of `kn_data`: one bank with its queue, command register and row register | 27,128 (48) | 609.1 (3c0f9e9) | not signed off: stopped in global routing with congestion iterations | not reached | not reached | | |
+| `kn_data_issue` | part of `kn_data`: bank issue | not run on the current RTL | | not run on the current RTL | | | | |
+| `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 507.9 (0596c0b) | signed off, e506c1c | 134.6 / 498.5 | 44.6 / 32.7 | 0, 0 | 47 min, 10.3 GB |
+| `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 51.9 (0596c0b) | signed off, 8100042, pins on two layers per edge, budgets of that commit | 50.6 / 677.0 | 29.6 / 21.3 | 0, 0 | 30 min, 8.5 GB |
+| `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 (8704374) | not run | | | | |
+| `kn_fill_merge` | part of `kn_data`: fill merge with its `kn_amo_alu` | 31,406 (0) | 456.0 (8704374) | not run | | | | |
+| `kn_dist_port` | part of `kn_dist`, core port: `kn_dist_rd_split`, `kn_dist_wr_split`, `kn_rob`, `kn_wr_tracker` | 36,358 (11) | 499.7 (3c0f9e9) | not run with the current floorplan | | | | |
+| `kn_dist_port_io` | part of `kn_dist`: I/O port, the same modules | 37,051 (11) | 480.6 (3c0f9e9) | not run | | | | |
+| `kn_dist_rsp` | part of `kn_dist`: read-line lane | 13,977 (18) | 827.7 (8704374) | signed off, c4c6df4, M2-M7 | 585.7 / 1,121.2 | 6.1 / 1.4 | 0, 0 | 4 h 18 min, 10.3 GB |
+| `kn_dist_rsp_ack` | part of `kn_dist`: acknowledgement lane | 8,051 (0) | 1,023.3 (8704374) | signed off, 29c3f44, M2-M7 | 647.2 / 1,176.3 | 3.1 / 8.8 | 0, 0 | 1 h 48 min, 4.5 GB |
 
-The parents hold logic of their own around their blocks. Their cells come from Yosys with the blocks as black boxes at the layout size. `make pnr UNIT=<parent>` lays a parent out with its signed-off blocks as macros (the flow's `BLOCKS`), and so far only `kn_mem` has been taken through placement, with `kn_mem_stat` signed off and the write side placed only.
-
-| parent | own logic | own cells | layout |
-| --- | --- | --- | --- |
-| `kn_tagpipe` | pipe registers T2 to T6, lookup corrections, admission count, replay reservations, `kn_tp_prep`, `kn_tp_correct`, `kn_tp_decide`, `kn_stash` | 24,249 | not run |
-| `kn_data` | access, row, read, modify and write stage registers, row locks, WDB port, `kn_amo_alu` of the modify stage | 19,815 (before the row stage) | not run |
-| `kn_mem` | AR queue, fill port, error queues | 2,891 | through placement only (16 min, 0.9 GB), with -52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the write side's model |
-| `kn_dist` | none (one tie cell) | 1 | not needed |
-| `kn_slice` | the error arbiter toward the register block | 336 | not run; the platform's power grids leave no layer for a third level |
-| `kn_top` | the reset synchronizer and the initialization AND | 7 | not run, as for `kn_slice` |
+The parents hold logic of their own around their blocks (*Synthesis and layout*, "Layout blocks"). `make pnr UNIT=<parent>` lays a parent out with its signed-off blocks as macros (the flow's `BLOCKS`). No parent has been laid out on the current RTL. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level.
 
 ## Known issues
 
-Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
+Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target and the commit that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
 
 Timing and synthesis
-- At the layout size on the current RTL (`make synth UNIT=kn_top SIZE=layout`, which runs `make synth-buffered SIZE=layout` after it; Yosys and the per-unit timing about an hour, buffering 10 min at 3.6 GB) kn_top is 1,063,655 cells with 576 macros. Every path within the slew limit meets 2.35 ns, the worst by 302.4 ps. Over all paths the worst is -409.4 ps, from the replay queue through the kn_ingress pick into T3 of kn_tagpipe, because synthesis leaves the nets between separately mapped units unbuffered. With those nets buffered (`repair_design` before placement, no wire RC and no timing repair) every path of the design meets: the worst has 247.7 ps, inside kn_rob of a kn_dist port (`chain_slot_q` to `pick_slot_q`, depth 53), every path between slice-0 units has 335.5 ps or more (from kn_maint 1,321.7 ps, from kn_tagpipe 679.8 ps) and every path between kn_dist parts 700.8 ps or more. On the RTL of commit 96c09ec the same run had -143.0 ps on the way power-down path and -101.3 ps on 256 endpoints inside kn_rob (*Knighton-LLC design review*, sections "Timing of the way power-down path" and "Timing of the reorder buffer start path").
-- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On the RTL of commit 96c09ec the design was 10,941,131 cells with 11,424 macros and 19.67 mm2, every path within the slew limit met by 38.6 ps, and after buffering the power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Both paths are removed in the current RTL and meet at the layout size as above, but the full-size figures are not measured.
-- Each unit and block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<unit> SIZE=layout`), except kn_repl, which misses by 29.3 ps under the port budgets measured in kn_tagpipe (below). As mapped inside the layout-size kn_top, kn_mshr_cam has the least (119.9 ps). The unit slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit (kn_repl's unchanged victim path measured between -90.6 and +115.7 ps across RTL variants while the stash compare was built).
+- `make synth UNIT=kn_top SIZE=layout`, with the `make synth-buffered SIZE=layout` that it runs, has not been run on the current RTL. On commit 1499db1 every path within the slew limit met 2.35 ns and, with the nets between separately mapped units buffered, every path of the design met (*Synthesis and layout*, "Timing of kn_top").
+- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On commit 96c09ec, the last run, every path within the slew limit met, but after buffering the way power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Both paths have since been removed from the RTL and met at the layout size on 1499db1, but no full-size figure of the current RTL exists.
+- Each block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<block> SIZE=layout`, commits in "Layout blocks"), except kn_data_issue, which has not been synthesized on its current RTL. The slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit.
 
 Layout
-- Of the 25 layout blocks (table above), 14 are signed off: kn_mshr_list, kn_mshr_issue, kn_mem_wb, kn_mem_stat, kn_data_issue, kn_data_read and kn_data_port on the current RTL and configuration (kn_mem_wb and kn_data_read with pins on two layers per edge, the configuration of their runs, and kn_mem_wb on M2 to M7, because the parent list of kn_mem still named kn_mem_wr then), and kn_csr, kn_maint, kn_tp_commit, kn_tp_errors, kn_replay_q, kn_dist_rsp and kn_dist_rsp_ack on their current RTL but routed on M2 to M7 before blocks were limited to M2 to M5 for their parents (kn_tp_commit with hold met at exactly 0.0 ps). kn_ingress was signed off on a netlist before its pick change and needed 16 GB, and it has not run again. kn_mshr_list and kn_mshr_issue missed hold by 0.2 to 4.3 ps in their first runs, after the routed wires took some of the repaired hold, and passed in their second runs once the hold repair aimed 20 ps above zero (`HOLD_SLACK_MARGIN`). kn_data_bank (third run) was stopped in global routing with congestion on M2 to M5, kn_tp_array, stopped there in its first run, converged in global routing once its macros were placed in stacks around channels and has not been routed in detail yet (*Synthesis and layout*, "Floorplan of kn_tp_array"), and kn_dist_port (first run) was stopped in global routing with congestion iterations as well. The others have not been laid out on their current RTL: kn_mshr_cam, kn_mem_trk, kn_atomic, kn_repl, kn_data_rsp, kn_fill_merge and kn_dist_port_io. kn_data_bank failed twice before its row was registered (hold at the macros' write data pins after the macro placer spread them, then all 576 `rdata_o` outputs at -170.6 ps under the 1,280 ps budget that the registered row has now removed).
-- Layout run time here is set mostly by the load of the shared machine: in the logs of `make pnr UNIT=kn_mem_stat` and `UNIT=kn_data_port` detailed routing took most of the time (kn_mem_stat 38 of 56 minutes), and the router got 0.36 to 0.52 of one core with three threads at a load of 22 to 65 on eight cores. Every OpenROAD step now runs with three threads (`NUM_CORES`), where the flow took every core before. Router memory grows with the routed die area (kn_data_port on its 125 um pin-bound die reached 6.3 GB at 20% of the first pass). Pins on two layers per edge would shrink the pin-bound dies about threefold, but in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so pins stay on M4 and M5 (*Synthesis and layout*, "Run time of a layout").
-- Parent layouts (`make pnr UNIT=<parent>`, the flow's `BLOCKS` with the blocks' abstracts) have been taken only through placement, on kn_mem, and kn_mem then missed by 52.6 ps at WC on `mshr_mem_req_i` to `mem_mshr_req_ready_o` through the timing model of the write side, which was laid out only to placement. `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level; they hold 336 and 7 cells of their own. Every block signed off before the M2 to M5 rule (rows marked M2-M7) must be laid out again before its parent can read it.
-- A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop; its first run then failed removal by 0.3 ps at a flop that sees the clock at 166 ps. In kn_mshr_list, kn_mshr_issue and kn_mem_wb the hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay was the closest path (-0.2 and -4.3 ps before the 20 ps hold margin, 3.3 ps in kn_mem_wb).
-- Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, syn/budgets/, *Synthesis and layout*, "Constraints") cover kn_data and kn_tagpipe. A block port gets the time measured in the parent plus 235 ps for the wires when the parent's logic connects it only to registers of the parent or to registers that sit at another block's port. A port whose path runs through logic of another block keeps the common 705 ps, because that block's own build does not hold its logic to the time measured in the parent. This drops the former figures of `issue_rec_o` of kn_data_issue and `slot_wb_i` of kn_data_read. It also leaves the bank commands from kn_data_issue through kn_data_port into kn_data_bank timed whole only in the kn_data and kn_top syntheses and the parent's layout: in kn_data the command inputs of kn_data_bank arrive at up to 1,827.6 ps and `read_row_i` of kn_data_port at 1,435.4 ps, against the 705 ps that the blocks' own builds assume. Under these budgets kn_repl misses by 29.3 ps on its victim path from `entry_t3_i` to `way_t3_o` (`make synth UNIT=kn_repl SIZE=layout`), because that path has less slack in the kn_tagpipe synthesis than the two wire allowances it crosses. Outputs of kn_atomic, kn_repl, kn_replay_q, kn_tp_array and kn_tp_errors that feed the T2 and T3 logic of kn_tagpipe now have budgets tighter than 705 ps. kn_data_issue and kn_data_read were signed off under the earlier budgets and have not been laid out with these. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
-- `make gls` passed on all 22 blocks of the RTL before the kn_mshr and kn_mem_wr splits (53 min on two cores, 0.6 GB). Each of the 13 new or changed blocks passes alone on the current RTL (`make gls-run GLS_RUN_UNIT=<block>` for kn_mshr_cam, kn_mshr_issue, kn_mshr_list, kn_mem_wb, kn_mem_trk, kn_data_bank, kn_data_read, kn_data_issue, kn_repl, kn_atomic, kn_tp_array, kn_dist_port and kn_dist_port_io), and `make gls` over all 25 blocks has not run since. `make gls-top` passed the top-level smoke test on the layout-size kn_top netlist of the RTL of commit 96c09ec (3 h 52 min from a clean clone, at most 5.1 GB in one process) and has not run on the current RTL.
+- Of the 25 layout blocks (table above), 12 are signed off on their current RTL. kn_tp_errors, kn_replay_q and kn_data_read were laid out under older port budgets than their parent's current table, and kn_tp_errors, kn_replay_q, kn_mem_wb, kn_dist_rsp and kn_dist_rsp_ack on M2 to M7, so these must be laid out again before their parents can read them. kn_ingress, kn_tp_commit and kn_data_issue were laid out on RTL that has changed since (commits 1c64c72, 714789e and 8100042), and kn_ingress needed 16 GB then. kn_tp_array has been taken through global routing only (*Synthesis and layout*, "Floorplan of kn_tp_array"), kn_data_bank was stopped in global routing with congestion on M2 to M5 (*Synthesis and layout*, "Clock tree of kn_data_bank"), and kn_dist_port has not been laid out with its current floorplan. kn_mshr_cam, kn_atomic, kn_repl, kn_mem_trk, kn_data_rsp, kn_fill_merge and kn_dist_port_io have not been laid out.
+- A layout spends most of its time in detailed routing, whose time here is set by the load of the shared machine, and router memory grows with the routed die area (*Synthesis and layout*, "Run time of a layout"). Pins stay on M4 and M5, because in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so the pin-bound dies stay about three times larger than pins on two layers per edge would give.
+- No parent has been laid out on the current RTL (`make pnr UNIT=<parent>`). `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level.
+- A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop. The hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay is the closest hold path of kn_mshr_list, kn_mshr_issue and kn_mem_wb, and the hold repair aims 20 ps above zero (`HOLD_SLACK_MARGIN`) to keep it after routing.
+- Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, *Synthesis and layout*, "Constraints") cover kn_data and kn_tagpipe. A port whose path runs through logic of another block keeps the common 705 ps, because that block's own build does not hold its logic to the time measured in the parent. The bank commands from kn_data_issue through kn_data_port into kn_data_bank are therefore timed whole only in the kn_data and kn_top syntheses and the parent's layout, where they arrive far later than the 705 ps that the blocks' own builds assume. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
+- `make gls` over all 25 blocks has not run on the current RTL. `make gls-run GLS_RUN_UNIT=<block>` has passed on the current RTL of every block except kn_repl, kn_data_issue and kn_tp_commit (*Synthesis and layout*, "Gate-level check"). `make gls-top` has not run on the current RTL. It passed on commit 96c09ec in 3 h 52 min from a clean clone, with at most 5.1 GB in one process.
 
 Verification
-- The full-size tests (`make test-full`) take hours and stay out of CI. On the current RTL all 11 passed from a clean clone, run as the pytest selection of `make test-full` in two parts on one model build: the read-hit, hit-mix, hit-latency and smoke tests with three workers in 47 min including the model build, then the other seven with four workers in 58 min, on the shared machine beside CI runs, layouts and a synthesis (*Knighton-LLC verification plan*, "Sizes").
+- `.ci/run` has not run on the current RTL. Its last run, on commit 1499db1, passed with 408 tests (*Knighton-LLC verification plan*, "Status"), and the nine tests added since have run only on their own.
+- The full-size tests (`make test-full`) take hours and stay out of CI. All 11 passed on commit 57b35af, and they have not run on the current RTL.
 - Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 35,000 cycles.
-- `make model` passes on the current models in 213 s on two cores (kn_line_msgs 64 s, kn_tagpipe 118 s, against the 300 s limit of each model), but on this machine under a heavier load the kn_tagpipe model once took 508 s and failed that limit, so it needs a core of its own.
-- The replay pick now has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. Without the age limit a bounded run showed five older entries that replay and are woken again at once holding a younger entry back for ever (`test_replay_pick` fails on that pick). A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
-- The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`); `test_mshr_mem[test_repair_hold_reallocated]` places the reallocation inside the window and fails on the RTL before the fix through that assertion. By reading, the old RTL could not show the fault at a port, because the stale write lands only in the T4 cycle in which the record's own operation reallocates the entry, and that allocation already cleared the hold. `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
+- `make model` passes on the current models (213 s on two cores on commit 5fcae80, kn_line_msgs 64 s and kn_tagpipe 118 s against the 300 s limit of each model), but under a heavier load the kn_tagpipe model took 508 s and failed that limit, so it needs a core of its own.
+- The replay pick has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
+- The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`, `test_mshr_mem[test_repair_hold_reallocated]`), and `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
 - The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
 - Ten findings of *Design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
 - `test_partition_isolation` measures a hit rate of 1.000 both alone and beside the stream, so its 2-point limit is never approached.
 - No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
-- Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed once on the current RTL, in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv. Row 19 (kn_tp_array) survived its old test once the T2 error flags were settled in T1, because its line is now reached only by a tag error on a way being rewritten; it names the new test `test_tagpipe[tag_error_corrected_ahead_of_lookup]`, which kills it.
+- Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed on commit 124efb1 in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
 - The partition ledger follows the random and all-feature tests only on traffic of its own (partitions 6 to 9 on sets that nothing else reaches, `test_random_ledger_layout` and `test_all_features_ledger_layout[14]`). The other seeds keep every line in one home partition and never compare the counters with it. Its traffic waits 64 cycles after a response before the next request to the same set, because *Knighton-LLC interface* does not say how long a fetched line stays pending, and so out of the victim candidates, after its response (*Knighton-LLC verification plan*, "Partition accounting").
 - In the all-feature seeds 11 to 13 the stash quota changes of partitions 0 to 3 are not passed to the quota checker, so the stash occupancy of those partitions is never compared with a ceiling there. Only the ledger's partitions 6 to 9 are checked against every stash quota they had.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs. It checks order only: a burst that is never passed the head is caught by the invariants of the 4-slot task, not by the 2-slot task.
-- `.ci/run` has not been timed on an idle two-core machine, nor on two cores at all since the current RTL and its 408 tests. On the RTL of commit 923dca8, with 390 tests, under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, it passed in 3,774 s (63 min), inside the 100-minute limit. On the last commit of the current code, tests and scripts (1499db1) it passed in 19 minutes on all eight cores of the loaded machine (408 tests in 716 s with 407 passes and the one strict expected failure), with every proof passed, 27 of 30 mutant rows killed, 1 proved equivalent and 2 waived, 96.4% of lines and 96.8% of branches covered and every one of the 318 cover bins hit.
+- `.ci/run` has not been timed on an idle two-core machine. Its last two-core run, on commit 923dca8 with 390 tests, passed in 3,774 s (63 min) under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, inside the 100-minute limit.
 
 Behaviour that *Knighton-LLC interface* allows, and costs
 - A filled MSHR whose retirement waits behind another retirement of the same cycle is counted by neither the replay queue nor the free count until it retires, so its waiter can wake a cycle late.
@@ -137,7 +129,7 @@ Behaviour that *Knighton-LLC interface* allows, and costs
 - A pending way repaired from its MSHR after an uncorrectable tag error is always written back dirty, so a read miss with no merged write costs one unneeded write-back.
 - The line address of data error records rides with every data operation through the bank queues and stages; its tag bits alone take 1,156 flops at the layout size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops, because one commit can change three partitions and a RAM version needs three single-writer parts per counter.
-- A stash hit is charged to the stash quota of the line's partition, so kn_repl keeps the 64 stash quotas of a slice in flops and compares every partition's stash occupancy with its quota in T3. That costs kn_repl 11,744 cells at the layout size (36,853 against 25,109, `make synth UNIT=kn_repl SIZE=layout`). A stash in flight during a partition table write may be decided with either stash quota.
+- A stash hit is charged to the stash quota of the line's partition, so kn_repl keeps the 64 stash quotas of a slice in flops and compares every partition's stash occupancy with its quota in T3. That costs kn_repl about 11,700 cells at the layout size (`make synth UNIT=kn_repl SIZE=layout`: 36,853 cells on commit c225c0b, 25,109 on commit 8704374 with the stash quotas in the partition RAM). A stash in flight during a partition table write may be decided with either stash quota.
 - The bank read row is registered in kn_data_bank and checked a cycle later, so the unloaded read hit takes 14 cycles, the limit, with no cycle to spare (`test_hit_latency`).
 - A memory write error is queued one cycle after its B, because kn_mem_trk reads the line from a RAM copy, so while the write-error queue is full BREADY returns one cycle later than it would with the line in flops.
 - A read burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the reorder buffer's arbiter when no other burst is waiting, because the reorder buffer starts bursts from registered candidates.
