@@ -70,9 +70,9 @@ The budget is counted from the write that starts the work and is twice the time 
 * A lower INTERNAL_SHARE, or a scrubber turned on, while work runs stretches the rest of its budget by the same ratio.
 * 200 cycles are added for the STATUS reads themselves.
 
-For example, a clean of all lines at the layout size with INTERNAL_SHARE 4, no scrubber and memory latencies of 40 cycles gets 2 x (4,096 x 4 + 2 x 40 + 600) + 200 = 34,328 cycles. The ``cocotb_allfeature`` run logs every command and power change with the cycles it took against its budget (``build/all_features/steps_seed<seed>.json``). With a budget of 100 cycles, in a copy of the testbench only, ``test_maint_walk_internal_share`` and ``test_power_down_under_traffic`` fail at the first STATUS read after the budget ran out (see Status).
+For example, a clean of all lines at the layout size with INTERNAL_SHARE 4, no scrubber and memory latencies of 40 cycles gets 2 x (4,096 x 4 + 2 x 40 + 600) + 200 = 34,328 cycles. The ``cocotb_allfeature`` run logs every command and power change with the cycles it took against its budget (``build/all_features/steps_seed<seed>.json``). With a budget of 100 cycles, in a copy of the testbench only, ``test_maint_walk_internal_share`` and ``test_power_down_under_traffic`` fail at the first STATUS read after the budget ran out, well before the watchdog, for example with ``maintenance wait: STATUS.MAINT_BUSY still 1 at cycle 864 for maintenance clean of all lines started at cycle 762, past its budget of 100 cycles``.
 
-At the end the test waits until every request is answered, starts a clean of all lines through MAINT_CMD, waits for it, and compares every line that the memories hold with the model. Bytes of granules with an uncorrectable error are left out, as the specification says. A memory line that no request wrote must still hold its pattern. The clean reads STATUS every 256 cycles through the same budgeted wait. ``KN_TB_FINAL_CLEAN=touched`` cleans by range only the lines that the model saw a request touch, when those ranges cost less than the walk of all ways. It is meant for quick local runs, because a fault that leaves a line under a wrong address is seen only after a clean of all lines, so CI and ``make test-full`` keep the clean of all lines. ``KN_TB_CLEAN_ALL=0`` leaves the clean and the compare out for builds without maintenance commands. The test then logs that the compare did not run and records ``not run`` in ``build/<test>/checks_seed<seed>.json``.
+At the end the test waits until every request is answered, sets INTERNAL_SHARE to 16, starts a clean of all lines through MAINT_CMD, waits for it, and compares every line that the memories hold with the model. Bytes of granules with an uncorrectable error are left out, as the specification says. A memory line that no request wrote must still hold its pattern. The clean reads STATUS every 256 cycles through the same budgeted wait. The share is raised because this flush is no test of it, and at the full size a walk at the reset value would take at least 131,072 cycles. ``test_maint_walk_internal_share`` checks the share itself. ``KN_TB_FINAL_CLEAN=touched`` cleans by range only the lines that the model saw a request touch, when those ranges cost less than the walk of all ways. It is meant for quick local runs, because a fault that leaves a line under a wrong address is seen only after a clean of all lines, so CI and ``make test-full`` keep the clean of all lines. ``KN_TB_CLEAN_ALL=0`` leaves the clean and the compare out for builds without maintenance commands. The test then logs that the compare did not run and records ``not run`` in ``build/<test>/checks_seed<seed>.json``.
 
 Test inputs
 -----------
@@ -259,7 +259,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 417 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
+``make test`` runs ``pytest -m "not full" dv``, which is 417 tests. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The results of the last runs are under Status.
 
 Sizes
 -----
@@ -322,126 +322,12 @@ A build reads the ``kn_cfg_pkg`` of its size (``rtl/kn_cfg_layout.f`` or ``rtl/k
 
 Verilator also applies a bind on ``kn_slice`` to the wrapper that stands for the block in the enclosing model. There ``kn_slice_chk`` samples undriven nets and fails when reset ends, so the full build binds it to ``kn_mshr`` instead (``dv/top/kn_slice_hier_binds.sv``), whose ports carry the same five nets. Every other checker is bound to a unit inside the slice and runs inside the block as usual. The testbench reads only the ports of ``kn_tb_top``, so it does not need to see into the block.
 
-On the current RTL the 11 full-size tests ran from a clean clone of main (commit 57b35af, whose RTL and testbench the later commits do not change) as the pytest selection of ``make test-full`` in two parts on one model build, and all passed: ``test_hit_latency_full`` (14 cycles), ``test_read_hits_full`` (1.000 lines per cycle), ``test_hit_mix_strobed_full`` (0.901) and ``test_smoke_every_port_every_slice_full`` with three workers in 47 minutes including the model build, then ``test_miss_stream_clean_full`` (0.726), ``test_miss_stream_dirty_full`` (0.697), ``test_first_cycle_after_reset_full``, ``test_bursts_same_id_across_slices_full``, ``test_two_slices_one_port_full``, ``test_random_hot_lines_full`` and ``test_all_features_full`` with four workers in 58 minutes, on the shared machine beside CI runs, layouts and a synthesis. The figures and run times below are of the RTL before the changes of that commit.
-
-The full-size tests were run from a clean clone of main at the earlier RTL with ``make test-full FULL_JOBS=4``. The model build took 2,111 s, and all 11 tests passed in 2 hours 48 minutes (10,054 s) on the shared 8-core machine, which also carried a full-size synthesis, a layout and CI runs. For the first half hour the simulations got about a fifth of a core each, so the run times below are longer than the CPU times. The tests took 16,574 CPU seconds together.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 26 20 20
-
-   * - full-size test, current RTL
-     - result
-     - CPU seconds
-     - run time
-   * - ``test_smoke_every_port_every_slice_full``
-     - passed
-     - 887
-     - 891 s
-   * - ``test_first_cycle_after_reset_full``
-     - passed
-     - 784
-     - 862 s
-   * - ``test_bursts_same_id_across_slices_full``
-     - passed
-     - 589
-     - 595 s
-   * - ``test_two_slices_one_port_full``
-     - passed
-     - 885
-     - 3,428 s
-   * - ``test_random_hot_lines_full``
-     - passed
-     - 771
-     - 779 s
-   * - ``test_read_hits_full``
-     - passed, 1.000 lines per cycle (at least 0.95)
-     - 1,345
-     - 1,440 s
-   * - ``test_hit_mix_strobed_full``
-     - passed, 0.894 lines per cycle (at least 0.85)
-     - 1,540
-     - 4,142 s
-   * - ``test_miss_stream_clean_full``
-     - passed, 0.726 lines per cycle (at least 0.70)
-     - 2,768
-     - 2,905 s
-   * - ``test_miss_stream_dirty_full``
-     - passed, 0.708 lines per cycle (at least 0.50)
-     - 3,611
-     - 6,323 s
-   * - ``test_hit_latency_full``
-     - passed, 13 cycles worst of 10 ports and 16 slices (at most 14)
-     - 1,016
-     - 1,051 s
-   * - ``test_all_features_full``
-     - passed, every phase
-     - 2,376
-     - 5,021 s
-
-The table after it is of an earlier run on older RTL, kept for its cycle counts. The full-size tests and what each adds are listed with the top-level tests below. That run was on the RTL before the area changes of the tag pipeline, the MSHR, the memory interface, the distribution port, the response buffers and the RAM mapping, from one model build, which took 2,185 s with four compile jobs on the shared machine. They ran up to five at a time (``make test-full FULL_JOBS=5``) while synthesis, layout and other simulations loaded the 8 cores to a load of 20 to 36, and each test simulated 6 to 20 cycles per second. Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle (see Status), so even the shortest test simulates more than 35,000 cycles.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 26 20 20
-
-   * - full-size test
-     - result
-     - cycles simulated
-     - run time
-   * - ``test_smoke_every_port_every_slice_full``
-     - passed
-     - 40,628
-     - 2,004 s
-   * - ``test_two_slices_one_port_full``
-     - passed
-     - 36,390
-     - 5,549 s
-   * - ``test_random_hot_lines_full``
-     - passed
-     - 41,286
-     - 5,867 s
-   * - ``test_read_hits_full``
-     - passed, 1.000 lines per cycle (at least 0.95)
-     - 56,990
-     - 2,680 s
-   * - ``test_hit_mix_strobed_full``
-     - passed, 0.894 lines per cycle (at least 0.85)
-     - 59,214
-     - 6,784 s
-   * - ``test_miss_stream_dirty_full``
-     - passed, 0.697 lines per cycle (at least 0.50)
-     - 147,494
-     - 10,224 s
-   * - ``test_first_cycle_after_reset_full``
-     - passed
-     - 37,042
-     - 1,164 s
-   * - ``test_bursts_same_id_across_slices_full``
-     - passed
-     - 35,209
-     - 1,461 s
-   * - ``test_miss_stream_clean_full``
-     - passed, 0.726 lines per cycle (at least 0.70)
-     - 125,203
-     - 4,455 s
-   * - ``test_hit_latency_full``
-     - passed, 13 cycles (at most 14)
-     - 53,540
-     - 1,751 s
-   * - ``test_all_features_full``, at its earlier size of 6,000 operations
-     - stopped after its third of six phases, every check passed up to then
-     - 151,839 at the third phase
-     - stopped at 3 h 5 min
-
-The same-ID bursts started only when the worker of the all-feature test was freed. The all-feature test was stopped after 3 h 5 min to free the machine, having passed every check of its first three phases; at its rate the six phases take about six hours. It has since been cut to an estimated 103,000 cycles (see Size of the full-size run), and that version passed in the later run above.
-
-``test_hit_latency_full`` had passed before on an earlier state of the RTL, before the response buffers of ``kn_dist`` became the shared RAMs of ``kn_dist_rsp``, which lie on the read-hit path, with the same 13 cycles.
+Every full-size test ends with a clean of all lines and a memory compare. The clean walks the 32,768 ways of every slice at about one way per cycle, so even the shortest test simulates more than 35,000 cycles. The results of the last ``make test-full`` are under Status.
 
 Top-level tests
 ---------------
 
-Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. All 87 layout-size tests passed in the ``make coverage`` run named under Status. ``test_uncorrectable_line_logged_address`` and ``test_clean_uncorrectable_counted_once`` came after that run and have run on their own, with the results in their rows.
+Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. The result column gives the outcome in the ``make coverage`` run of commit 2b433fa (see Status), and for a test added after that run, the commit it ran on by itself.
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +404,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_random_ledger_layout``
      - layout
      - 400 random bursts of partitions 0 to 3 to hot lines at backpressure 0 and 0.4, beside 240 requests of the ledger traffic of partitions 6 to 9 (see Partition accounting). Every 50 to 250 cycles a way mask, capacity quota or stash quota of one of those partitions is rewritten under traffic and their counters in every slice are compared with the ledger, and again at the end of each level with nothing in flight
-     - passed
+     - passed on its own on commit ec555ec
    * - ``test_errors[errors_memory_read]``
      - layout
      - SLVERR and DECERR fills in every slice: a read miss, a no-allocate read miss, a partial write miss and a group of requesters of one failing fill, and a full-line write that needs no fill, with every response checked by the model
@@ -702,11 +588,11 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_uncorrectable_line_logged_address``
      - layout
      - fourth review case 9: in each slice two lines written in full (dirty, way 0 of a fresh set) take a double-bit flip; a clean by range of the first and an eviction of the second by 16 misses to its set each log only DATA_UNCORR records that name the line (ERR_LOG_ADDR_HI and ERR_LOG_ADDR_LO equal to PA[47:6], with the high half not zero) with its slice, set, way 0 and the flipped granule, the eviction exactly one; memory gets each line with the flipped granule's older bytes
-     - passed
+     - passed on its own on commit 7f4d5d4
    * - ``test_clean_uncorrectable_counted_once``
      - layout
      - a clean by range of a dirty line with a double-bit granule, with no other traffic and the scrubber off, counts one DATA_UNCORR event and logs one record, in each slice (case 9 found during design)
-     - passed on its own (``pytest dv/top/test_features.py``); before the fix of the bank issue it failed with two events and two equal records
+     - passed on its own on commit 5b8947c (``pytest dv/top/test_features.py``)
    * - ``test_tag_double_pending``
      - layout
      - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY; the flip is checked as applied (ECC_INJECT.ARM reads 0), one to four uncorrectable tag events with records of the right slice, set and way 0, IRQ_STATUS.UNCORR set, no other counter moved, and the line reads back with the merged writes
@@ -818,7 +704,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_all_features_ledger_layout[14]``
      - layout
      - the all-feature test with the ledger traffic beside it (see All-feature random test)
-     - passed
+     - passed on its own on commit ec555ec
    * - ``test_all_features_full``
      - full
      - the all-feature test at the full size
@@ -827,7 +713,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the ``make coverage`` run named under Status, 175 of the 176 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_mshr_mem[test_fill_errors_round_robin]`` came after that run and passed on its own.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. The result column gives the outcome in the ``make coverage`` run of commit 2b433fa (see Status), in which ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_mshr_mem[test_fill_errors_round_robin]`` came after that run and passed on its own on commit 23eb792.
 
 .. list-table::
    :header-rows: 1
@@ -1124,7 +1010,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_repl[stash_hits_onto_full_partition]``
      - NUM_SETS 16
      - stashes of partitions 1 and 3 hit the lines of partition 2 at its stash quota, back to back at spacings 0 to 4, then behind a core read that frees one place; the stash occupancy of every partition is sampled each cycle against its quota and each commit's stash increment against the reference
-     - passed in ``pytest -n 4 dv/unit/tagpipe``, after both runs named under Status
+     - passed
    * - ``test_replay_q[long_wait_keeps_line_order]``
      - NUM_SETS 16
      - a read waits while more than 2,047 new operations are picked, and a younger write to its line still commits after it
@@ -1309,7 +1195,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
 Reference model self-tests
 --------------------------
 
-``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 145 passed in the ``make coverage`` run named under Status.
+``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. The 145 of them at commit 2b433fa passed in the ``make coverage`` run of that commit (see Status).
 
 .. list-table::
    :header-rows: 1
@@ -1364,7 +1250,7 @@ Reference model self-tests
 Netlist test
 ------------
 
-``syn/gls_top.py`` holds ``test_smoke_every_port_every_slice_netlist``, which runs the cocotb test ``smoke_every_port_every_slice`` on the synthesized layout-size ``kn_top`` netlist in Verilator, with the checkers left out because the netlist has none of their signals. ``make gls-top`` synthesizes the netlist, builds the model and runs it. It passed on the layout-size ``kn_top`` netlist of the RTL before the age limit of the replay pick, run in two parts (*Synthesis and layout*, section "Gate-level check"). The per-block netlist checks from X in Icarus (``make gls``) are runs of the flow, not pytest tests, and are described there too.
+``syn/gls_top.py`` holds ``test_smoke_every_port_every_slice_netlist``, which runs the cocotb test ``smoke_every_port_every_slice`` on the synthesized layout-size ``kn_top`` netlist in Verilator, with the checkers left out because the netlist has none of their signals. ``make gls-top`` synthesizes the netlist, builds the model and runs it (*Synthesis and layout*, section "Gate-level check", where its last result is). The per-block netlist checks from X in Icarus (``make gls``) are runs of the flow, not pytest tests, and are described there too.
 
 Invariants
 ==========
@@ -1413,25 +1299,25 @@ After each phase the test waits for every response and the power change, clears 
 
 The ledger case (``test_all_features_ledger_layout``, seed 14, table ``layout_ledger``) runs the same test with the ledger traffic of Partition accounting as one more stream of every phase, 150 requests in each. Its controller also takes six table writes of partitions 6 to 9 in every round of its events, each followed by the counter read against the ledger, and the ledger's counters are compared once more at the final quiet point. Its maintenance commands under traffic and its way power changes wait for the ledger's requests and hold them until they complete, as described there, and the reset of the second phase restarts the ledger. The pool, the failing fill, the regulator window and the ECC steps keep out of the ledger's sets, and the test checks that the storms do. To add less than a minute of CPU to ``make test``, the case runs 400 operations in two phases, the second cut short by the reset, checks the quotas and the probe count at the end only, and runs its quiet invalidate and quiet clean by range only. The other cases draw the same random numbers as before, because their pool and their random sets then have nothing to avoid.
 
-Both ledger tests passed on the current RTL, run with ``KN_COVERAGE=1`` as ``make test`` runs them, with three pytest workers beside other work on the machine, together with the other random and all-feature tests and ``test_stash_hit_quota_of_line_partition``, which all passed too. ``test_random_ledger_layout`` took 12,154 cycles and 17.9 CPU seconds, with 240 ledger requests, 18 table writes under traffic, 20 counter reads and 6 requests that forked the ledger. ``test_all_features_ledger_layout[14]`` took 26,845 cycles and 31.9 CPU seconds, with 214 ledger requests, 6 table writes under traffic, 7 counter reads and 4 forking requests. Both runs include stash hits on lines of other partitions that set the stash bit and that found the owner at its stash quota, stash misses written around at their own stash quota, core read hits clearing stash bits, and misses served without allocation. The all-feature run also drops ledger lines by way power-downs. The two tests add 49.8 CPU seconds (52.3 and 54.8 in two other runs of the same two tests) to the 376 of the other random and all-feature tests in the same run: 24.6 (``test_random_hot_lines_layout``), 116.1 (``test_random_long_layout``), 61.9, 73.5 and 65.2 (``test_all_features_layout[11]`` to ``[13]``) and 35.0 (``test_all_features_full_table_layout``). Those tests ran the same number of cycles as on the testbench before the ledger traffic (48,321, 58,355, 47,791 and 27,816 for seeds 11, 12, 13 and 21, 14,075 and 54,666 for the two random tests).
+On commit ec555ec, run with ``KN_COVERAGE=1`` as ``make test`` runs them, ``test_random_ledger_layout`` took 12,154 cycles and 17.9 CPU seconds, with 240 ledger requests, 18 table writes under traffic, 20 counter reads and 6 requests that forked the ledger, and ``test_all_features_ledger_layout[14]`` took 26,845 cycles and 31.9 CPU seconds, with 214 ledger requests, 6 table writes under traffic, 7 counter reads and 4 forking requests. Both runs include stash hits on lines of other partitions that set the stash bit and that found the owner at its stash quota, stash misses written around at their own stash quota, core read hits clearing stash bits, and misses served without allocation. The all-feature run also drops ledger lines by way power-downs. The ledger traffic leaves the cycles of the other random and all-feature cases unchanged.
 
-We checked that the counter reads can fail, in a copy of the testbench only. A ledger that checks the stash quota of the stashing partition on a stash hit, instead of the line's partition, fails ``test_random_ledger_layout`` at a counter read (slice 0, partition 9 read stash occupancy 2 where that ledger allows 1) and fails ``test_stash_hit_quota_of_line_partition``. A ledger that decides every request with the entry current at its response, without forking, fails ``test_all_features_ledger_layout[14]`` (slice 1, partition 6 read occupancy 3 where that ledger allows 2), so the design did decide a request in flight across a table write with the older entry, which the interface allows.
+We checked on commit ec555ec that the counter reads can fail, in a copy of the testbench only. A ledger that checks the stash quota of the stashing partition on a stash hit, instead of the line's partition, fails ``test_random_ledger_layout`` at a counter read (slice 0, partition 9 read stash occupancy 2 where that ledger allows 1) and fails ``test_stash_hit_quota_of_line_partition``. A ledger that decides every request with the entry current at its response, without forking, fails ``test_all_features_ledger_layout[14]`` (slice 1, partition 6 read occupancy 3 where that ledger allows 2), so the design did decide a request in flight across a table write with the older entry, which the interface allows.
 
 Size of the full-size run
 -------------------------
 
-At the full size a walk of the whole cache is 32,768 operations in every slice, so one such command takes at least 32,768 cycles at INTERNAL_SHARE 16 and 131,072 at 4, and a power change takes 2,048 operations per way. The full-size test was first run with 6,000 operations and the layout rotation of scopes and power masks. It had reached cycle 151,839 after 2 h 50 min (14.9 cycles per second on the loaded machine) and was then in its third phase, so its six phases would have taken about six hours.
+At the full size a walk of the whole cache is 32,768 operations in every slice, so one such command takes at least 32,768 cycles at INTERNAL_SHARE 16 and 131,072 at 4, and a power change takes 2,048 operations per way. With the operations and rotation of the layout run, the six phases would take about six hours on the shared machine.
 
 The full-size case table keeps all six phases and every kind of step and traffic of the layout run, with these differences:
 
-* 1,200 operations, 20 per port and phase where the earlier full-size run had 100,
+* 1,200 operations, 20 per port and phase,
 * maintenance commands under traffic, the quiet clean and the quiet invalidate by range only, so that the one walk of the whole cache is the final clean-and-invalidate of all lines,
 * one WAY_POWER write per phase, as the phase's traffic starts, changing at most two ways, and none in the reset phase: unchanged, one way down, the same way up, one way down, one down and one up,
 * the quota and probe checks once at the end instead of after every phase, because each reads the occupancy of 16 x 64 partitions.
 
 The partition and all scopes of the commands and of the quiet invalidate therefore run only at the layout size, and the full size runs the all scope once, in the final clean-and-invalidate.
 
-The estimate below takes every step from a run of the full-size case table at the layout size (seed 21, 23,851 cycles, run outside ``make`` with ``KN_TB_CASE=full``), which passed. That run had the same table except the order of the power masks (one way down, one down and one up, one up, unchanged, one down). The estimate scales each one by what grows with the size: walks and power changes with the ways per slice (x 8), register sweeps with the slices (x 8, about 3 cycles per APB access), initialization with ``NUM_SETS``, and probes with the lines the run touched (about x 1.8). A step whose power change outlasts its traffic takes the time of the power change.
+The estimate below takes every step from a run of the full-size case table at the layout size (seed 21, 23,851 cycles on commit 067a505, run outside ``make`` with ``KN_TB_CASE=full``), which passed with the power masks in another order (one way down, one down and one up, one up, unchanged, one down). The estimate scales each one by what grows with the size: walks and power changes with the ways per slice (x 8), register sweeps with the slices (x 8, about 3 cycles per APB access), initialization with ``NUM_SETS``, and probes with the lines the run touched (about x 1.8). A step whose power change outlasts its traffic takes the time of the power change.
 
 .. list-table::
    :header-rows: 1
@@ -1478,9 +1364,7 @@ The estimate below takes every step from a run of the full-size case table at th
      - about 103,000 (119,000 at worst)
      -
 
-At the 14.9 cycles per second of the earlier full-size run this is about 1 h 55 min (2 h 13 min at worst), at 30 cycles per second about 57 minutes, and at the slowest rate seen on the loaded machine, 6 cycles per second, about 4 h 45 min. The run of this size on the RTL before the replay pick's age limit took 94,044 cycles in 9,749 s (9.6 cycles per second, with about a fifth of a core) and 2,617 CPU seconds, and passed.
-
-The table failed at the layout size on seed 21 on the RTL of the merge that added ``test_all_features_full_table_layout``, and the model was at fault. At cycle 20,064 a probe read of line 0x50_0015_3E00 returned a byte that the model did not allow, because it required the byte of a full-line exclusive write of port 1 (ID 0x11, AW at cycle 15,147). Ports 0 and 1 held monitors on the line from exclusive reads, after a read miss had filled it into way 0 just powered up. When port 1's data arrived its monitor held and port 0's partial exclusive write (ID 0x15) had not delivered its data yet, so the model counted port 1's write as performed there and then. Slice 0 then took port 0's write into T3 one cycle ahead of port 1's (cycle 15,159 against 15,160). It passed and cleared both monitors, so port 1's write got OKAY and wrote nothing, an order that *Knighton-LLC interface* leaves free (section "Requests that meet"). The model accepted that OKAY but kept the bytes of the write. It now settles an exclusive write, and makes its monitor clear certain, only at its B, and the model self-test ``test_exclusive_write_issued_first_may_lose_to_a_later_one`` checks both orders. The way power change that ran at the time (0xFFFE to 0xFFFD, cycles 14,318 to 15,272) only placed the line in way 0. With the corrected model the same run passes on that RTL, and the test passes on the current RTL, where the traffic takes other paths and the race does not recur. An earlier failure of the same run, at cycle 10,669, came from the model: it had dropped a line's initial content as overwritten and did not allow it back after a memory write error refused the line's write-back, which is fixed (see Free ordering).
+On commit 71483bd ``test_all_features_full`` took 94,044 cycles and 2,617 CPU seconds, and passed.
 
 Cover points
 ============
@@ -1695,84 +1579,86 @@ Mutants
 
 A mutant that no test can kill needs a proof or a written waiver, and the table holds at most two written waivers. A proof is named in the waiver column and runs again in every ``make mutants-ci`` against the mutant copy, after the row's test has passed. ``eqy TOP`` proves TOP equivalent with eqy. ``sby TOP HARNESS NAME=VALUE ...`` runs a SymbiYosys miter from ``formal/equivalence`` with those parameters. The miter instantiates TOP from the repository and ``TOP_gate``, which is the mutant copy of TOP renamed. It proves equal outputs by 1-induction with smtbmc and bitwuzla, from a first cycle in reset and the same power-up contents in every flop without a reset.
 
-Row 23 sets the reset value of ``trk_wsent_q`` in ``kn_mem_trk`` to all ones. Every read of the flag is gated by the valid bit of its tracking entry, and the allocation that sets valid clears the flag, so the mutant is equivalent. Its miter ``formal/equivalence/kn_mem_trk_wsent.sv`` runs with 4 tracking entries (``WB_DEPTH`` 4 sizes only the index of the data entries). The induction needs every flop of the two sides equal, except that the sent flags need only agree for valid entries. The argument above does not depend on the number of entries. At the slice's own size (``WB_DEPTH`` 32, ``TRK_DEPTH`` 64) the miter passed once on the current RTL, in 7 min 44 s on a machine loaded about six times over, which is too long for CI, so the row keeps the small size.
+Row 23 sets the reset value of ``trk_wsent_q`` in ``kn_mem_trk`` to all ones. Every read of the flag is gated by the valid bit of its tracking entry, and the allocation that sets valid clears the flag, so the mutant is equivalent. Its miter ``formal/equivalence/kn_mem_trk_wsent.sv`` runs with 4 tracking entries (``WB_DEPTH`` 4 sizes only the index of the data entries). The induction needs every flop of the two sides equal, except that the sent flags need only agree for valid entries. The argument above does not depend on the number of entries. At the slice's own size (``WB_DEPTH`` 32, ``TRK_DEPTH`` 64) the miter passed on commit 124efb1 in 7 min 44 s on a machine loaded about six times over, which is too long for CI, so the row keeps the small size.
 
 Performance
 ===========
 
-The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation``) with the rest of the top-level tests under ``make test``, or alone with ``pytest -m top dv/top/test_perf.py``. Each prints its figure and writes it to ``build/<test>/figures.json``. A missed target fails the test.
+The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation``) with the rest of the top-level tests under ``make test``, or alone with ``pytest -m top dv/top/test_perf.py``. Each prints its figure and writes it to ``build/<test>/figures.json``. A missed target fails the test. The figures of the last run are in README, "Measured results", with the full-size measurements of ``make test-full``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 36 16 20
+   :widths: 30 50 20
 
    * - test
      - measurement
      - target
-     - result
    * - ``test_read_hits``
      - random read hits to one slice, one offered per cycle, lines returned per cycle over 20,000 cycles
      - at least 0.95
-     - 1.000 lines per cycle (``make test``)
    * - ``test_hit_mix_strobed``
      - the same with two reads to one write, half of the writes strobed, from one writing port
      - at least 0.85
-     - 0.905 lines per cycle (``make test``)
    * - ``test_full_line_write_stream``
      - one port writing whole lines to one slice
      - at least 0.5
-     - 0.500 lines per cycle (``make test``)
    * - ``test_miss_stream_clean``
      - read misses to one slice, every victim clean, memory 80 cycles, lines per cycle
      - at least 0.70
-     - 0.718 lines per cycle (``make test``)
    * - ``test_miss_stream_clean_with_hits``
      - the same with a hit to the same slice and port every fourth miss
      - at least 0.70
-     - 0.708 lines per cycle (``make test``)
    * - ``test_miss_stream_dirty``
      - read misses to one slice, every victim dirty, memory 80 cycles
      - at least 0.50
-     - 0.695 lines per cycle (``make test``)
    * - ``test_hit_latency``
      - unloaded read hit, AR handshake to first R beat, worst port and slice
      - at most 14 cycles
-     - 14 cycles (``make test``), one more than before the bank read row was registered
    * - ``test_partition_isolation``
      - hit-rate drop of an 8-way partition at 75% of its ways while another partition streams misses
      - at most 2 points
-     - 0.0 points (``make test``), hit rates 1.000 alone and 1.000 beside the stream
    * - ``test_dirty_evictions_in_flight``
      - dirty evictions of one slice in flight at once, while memory holds W and then B for 500 cycles, memory 80 cycles otherwise
      - at least 32
-     - 32 with W held, 64 with B held (``make test``)
    * - ``test_misses_in_flight``
      - memory reads of one slice in flight at once, memory 400 cycles
      - 64
-     - 64 (``make test``)
 
 The miss streams first fill the slice with resident lines (clean or dirty) and then read new lines with the retain hint, which inserts them at RRPV 0, so every victim of the stream is a resident line.
 
-The two in-flight tests count at the memory port of slice 0. A memory read is in flight from its AR handshake to its R handshake, and 64 is also the most that a memory port may have (*Knighton-LLC interface*, section "Memory ports"), so ``test_misses_in_flight`` requires exactly 64. It also records in ``build/misses_in_flight/checks_seed<seed>.json`` how many cycles had 64 reads out between the first such cycle and the last memory read (1,349 of 1,633, 62.75 on average). ``test_dirty_evictions_in_flight`` fills the sets with dirty lines at RRPV 2, so every miss evicts one of them, and an eviction is in flight from the miss until the B of its write-back. While W is held the slice presents only one write-back on AW and keeps the others in its write-back buffer, so the count of evictions started is the larger of the misses answered and the write-back AWs accepted. That phase measured 32 evictions with only one memory write visible at the port, and the B phase 64 memory writes in flight. The test samples the ``write_back_buffer_full`` cover bin when the W phase reaches 32, because the port observer cannot see that buffer fill with evictions.
+The two in-flight tests count at the memory port of slice 0. A memory read is in flight from its AR handshake to its R handshake, and 64 is also the most that a memory port may have (*Knighton-LLC interface*, section "Memory ports"), so ``test_misses_in_flight`` requires exactly 64. It also records in ``build/misses_in_flight/checks_seed<seed>.json`` how many cycles had 64 reads out between the first such cycle and the last memory read (1,349 of 1,633, 62.75 on average, on commit 9351b4d). ``test_dirty_evictions_in_flight`` fills the sets with dirty lines at RRPV 2, so every miss evicts one of them, and an eviction is in flight from the miss until the B of its write-back. While W is held the slice presents only one write-back on AW and keeps the others in its write-back buffer, so the count of evictions started is the larger of the misses answered and the write-back AWs accepted. The W phase thus counts evictions while only one memory write is visible at the port, and the B phase counts memory writes in flight. The test samples the ``write_back_buffer_full`` cover bin when the W phase reaches 32, because the port observer cannot see that buffer fill with evictions.
 
 MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that were woken by the replay backstop rather than by their event, and in the traffic of these targets it must stay at 0 (*Knighton-LLC interface*, section "Monitors"). Each of the ten tests above therefore reads MON_REPLAY_BACKSTOP of every slice right after its measurement, before the final clean, records the counts in ``build/<test>/checks_seed<seed>.json`` and fails when any count is not 0. ``test_replay_backstop_after_reset`` checks that the register reads 0 after reset, and ``test_replay_backstop_slow_memory`` that it counts the retries of a request held longer than the backstop, so a count that never moves is not mistaken for a pass. The testbench takes the register from the header and fails when the header's offset or fields differ from those of the specification.
 
 Status
 ======
 
-The current RTL, with the kn_mshr split and its repair hold tied to the allocation, the kn_mem write side split, the registered bank read row, the reorder buffer start from registered candidates, the registered way-off vector and the stash charge rule, was checked by two runs of ``.ci/run`` with an empty HOME on clean clones of main, on all eight cores of a machine that also carried layouts and a synthesis. The first (commit 57b35af) passed in about 37 minutes. The second, on the last commit of the code, the tests and the scripts (1499db1), passed in 19 minutes with the same results: its test step ran 408 tests in 716 s with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers, and ``make coverage`` reported 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) and a hit in all 318 bins of the 41 cover points, merged from 87 top-level databases. A later ``make coverage`` with two pytest workers (``TEST_JOBS=2``), on commit 2b433fa, whose RTL and tests are those of 1499db1, gave the same figures on the shared machine: 408 tests in 2,226 s with 407 passes and the same expected failure, 96.4% of the lines (3,887 of 4,031), 96.8% of the branches (1,598 of 1,650) and all 318 bins of the 41 cover points hit, merged from 87 top-level databases. The cover-point results under Cover points come from that run. The runs below are of the RTL before those changes.
+No complete run has been made on the current RTL. The last runs are of commits whose RTL differs from the current one in ``kn_repl`` (its victim choice starts from its own copy of the T3 entries), ``kn_tagpipe``, ``kn_data_issue`` (a clean gets no victim phase) and two checkers. Five tests and four model self-tests were added after them: ``test_random_ledger_layout``, ``test_all_features_ledger_layout[14]``, ``test_uncorrectable_line_logged_address``, ``test_clean_uncorrectable_counted_once``, ``test_mshr_mem[test_fill_errors_round_robin]`` and the ledger self-tests under traffic. Each has passed on its own, on the commit that its row names.
 
-The current RTL was checked by two runs of ``.ci/run``, each with an empty HOME on a clean clone of main. The first ran on the current RTL before the last three top-level tests and the move of the remaining test inputs into ``dv/tests/cases`` (commit 923dca8), on two cores (``taskset -c 0,1``) while the other six cores carried a full-size synthesis, the full-size tests and layouts. It passed in 3,774 s: its test step ran 390 tests in 2,550 s (42 min 30 s) with 389 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, ``make formal`` passed all nine tasks, ``make mutants-ci`` killed 27 of the 30 rows, proved row 23 equivalent and left rows 8 and 9 to their waivers (603 s with two jobs), and ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in all 318 bins of the 41 cover points. The second ran on the last commit of the code and tests with all eight cores of the same loaded machine and passed in 2,148 s: 393 tests with 392 passes and the same expected failure in 1,272 s, all nine proof tasks, the same mutant result in 407 s, and 96.3% of the lines (3,752 of 3,895), 96.9% of the branches (1,542 of 1,591) and all 318 bins, merged from 86 top-level databases. No idle two-core machine was available, so the two-core figure is an upper bound for such a machine.
+.. list-table:: Last runs
+   :header-rows: 1
+   :widths: 30 12 58
 
-On the current RTL ``make test-full`` passed all 11 full-size tests (see Sizes), ``make model`` passed both models in 213 s on two cores (*Protocol models*), and ``make gls`` passed on all 22 layout blocks in 53 min on two cores with a peak of 0.6 GB.
+   * - run
+     - commit
+     - result
+   * - ``.ci/run`` with an empty HOME on a clean clone, eight cores of a loaded machine
+     - 1499db1
+     - passed in 19 minutes. ``make test``: 408 tests in 716 s, 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``make formal``: all nine tasks. ``make mutants-ci``: 27 of the 30 rows killed, row 23 proved equivalent, rows 8 and 9 left to their waivers. ``make coverage``: 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) against 90%, and every one of the 318 bins of the 41 cover points hit, merged from 87 top-level databases
+   * - ``make coverage`` with ``TEST_JOBS=2``, RTL and tests of 1499db1
+     - 2b433fa
+     - the same test and coverage results as the ``.ci/run`` above. The test results in the tables under Tests and the cover-point counts under Cover points are those of this run
+   * - ``make test-full``, its pytest selection in two parts on one model build
+     - 57b35af
+     - all 11 full-size tests passed. Their figures are in README, "Measured results"
+   * - ``make gls-top``
+     - 96c09ec
+     - passed (*Synthesis and layout*, section "Gate-level check")
+   * - ``make gls``
+     - none
+     - not run over the 25 blocks of the current RTL. The runs of single blocks are in *Synthesis and layout*, section "Gate-level check"
+   * - ``make model``
+     - 5fcae80, whose models are the current ones
+     - passed (*Protocol models*)
 
-The runs before these are kept below for their history. The results in this plan come from one run of ``make ci`` on the RTL and testbench of commit 86681ab, with two pytest workers. We call it the CI run. Its test step ran the 389 tests of ``make test`` in 49 min 11 s and gave 388 passes and one expected failure. The expected failure is ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked strict, which stands for the open case 12 of the review of the one-record MSHR repair lookup in *Knighton-LLC design review*. ``make coverage`` on the same run reported 96.3% of the lines (3,726 of 3,870) and 96.8% of the branches (1,534 of 1,584) of rtl/, against the target of 90%, and a hit in every one of the 318 bins of the 41 cover points, merged from the databases of the 83 top-level tests, so the target passed (see Code coverage and Cover points). Lint and elaboration passed in the same run, and ``make formal`` passed all six tasks (the ``mshr`` line, order, retire and cover tasks and the ``kn_rob`` prove and prove4 tasks of *Knighton-LLC formal proofs*). ``make mutants-ci`` killed 27 of the 30 mutant rows with their tests, proved row 23 equivalent with its SymbiYosys miter and left rows 8 and 9, both in ``kn_ingress``, to their written waivers. The whole ``make ci`` took 4,197 s. The reference model self-tests were also run on their own with ``pytest dv/model`` on the same commit, and all 135 passed. A later run of ``.ci/run`` with an empty HOME, on a clean clone of main after the age limit of the replay pick, ``test_replay_pick`` and the stronger top-level checks, used all eight cores: its test step ran 390 tests in 31 min 46 s with 389 passes and the same expected failure, ``make coverage`` reported 96.3% of the lines (3,751 of 3,895) and 96.9% of the branches (1,541 of 1,591) and a hit in every one of the 318 bins of the 41 cover points, ``make formal`` passed all nine tasks (the six above and the ``replay`` backstop, pick and cover tasks), ``make mutants-ci`` gave the same result as above, and the whole run took 2,986 s.
-
-``make gls-top`` passed the smoke test on the layout-size ``kn_top`` netlist of the current RTL as one command from a clean clone (*Synthesis and layout*, section "Gate-level check"). Its simulation took 191 s.
-
-The status polls were checked against their budgets in two ways. With the budgets of ``dv/top/budget.py``, ``test_all_features_layout`` passed on seeds 11, 12 and 13, and the longest command or power change took 42% of its budget. In a copy of the testbench whose maintenance and power budgets were set to 100 cycles, ``test_maint_walk_internal_share`` failed with ``maintenance wait: STATUS.MAINT_BUSY still 1 at cycle 864 for maintenance clean of all lines started at cycle 762, past its budget of 100 cycles``, and ``test_power_down_under_traffic`` with ``way power wait: STATUS.POWER_BUSY still 1 at cycle 435 for way power change 0xffff to 0x00ff started at cycle 329, past its budget of 100 cycles``, in both cases at the first STATUS read after the budget ran out and well before the watchdog's 4,000 cycles. That copy was not kept.
-
-The testbench's final clean of all lines sets INTERNAL_SHARE to 16 first, because that flush is no test of the share and at the full size a walk at the reset value would take at least 131,072 cycles. ``test_maint_walk_internal_share`` checks the share itself. It failed on earlier RTL, where ingress lifted the share whenever no port request waited, and it passes since ingress applies the share whether or not a request waits (*Knighton-LLC interface*, section "Scrubber and internal share").
-
-Three directed tests reach cover bins that only random traffic or the all-feature test used to reach: ``test_write_back_buffer_full`` (a full write-back buffer), ``test_atomics_reserved_opcodes`` (opcodes 12 to 14) and ``test_regulator_throttles_beside_hits`` (the throttled regulator and design review case 6).
-
+Three directed tests reach cover bins that would otherwise be hit only by random traffic or the all-feature test: ``test_write_back_buffer_full`` (a full write-back buffer), ``test_atomics_reserved_opcodes`` (opcodes 12 to 14) and ``test_regulator_throttles_beside_hits`` (the throttled regulator and design review case 6).

@@ -107,7 +107,7 @@ Verification
 - `.ci/run` has not run on the current RTL. Its last run, on commit 1499db1, passed with 408 tests (*Knighton-LLC verification plan*, "Status"), and the nine tests added since have run only on their own.
 - The full-size tests (`make test-full`) take hours and stay out of CI. All 11 passed on commit 57b35af, and they have not run on the current RTL.
 - Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 35,000 cycles.
-- `make model` passes on the current models (213 s on two cores on commit 5fcae80, kn_line_msgs 64 s and kn_tagpipe 118 s against the 300 s limit of each model), but under a heavier load the kn_tagpipe model took 508 s and failed that limit, so it needs a core of its own.
+- `make model` passes on the current models, but the kn_tagpipe model stays within its 300 s limit only with a core of its own (*Protocol models*).
 - The replay pick has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`, `test_mshr_mem[test_repair_hold_reallocated]`), and `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
 - The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
