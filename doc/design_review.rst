@@ -108,12 +108,12 @@ First review
      - lost data or forbidden stall
      - Each slice has a response FIFO of eight lines and eight acknowledgements, reserved in T4, bypassed when empty, and a full FIFO is a replay cause.
      - fixed
-     - ``test_two_slices_one_port`` (layout size); ``test_two_slices_one_port_full`` (full size, ``make test-full``, passed on the current RTL as *Knighton-LLC verification plan*, section "Sizes", records)
+     - ``test_two_slices_one_port`` (layout size); ``test_two_slices_one_port_full`` (full size, ``make test-full``, passed on commit 57b35af as *Knighton-LLC verification plan*, section "Status", records)
    * - 16
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
      - build infeasible
      - ``make pnr`` lays the build out unit by unit from one config and SDC, each unit under about 40,000 cells, with the WDB and partition table in RAM.
-     - open: 14 of the 25 blocks are signed off (README, "Layout blocks"). No block is over the cell limit since ``kn_mshr`` and ``kn_mem_wr`` were split. ``kn_tp_array``, ``kn_data_bank`` and ``kn_dist_port`` were stopped in routing, seven blocks have not been laid out on their current RTL, and the parents have been taken through placement only, on ``kn_mem``
+     - open: 12 of the 25 blocks are signed off on their current RTL (README, "Layout blocks"), no block is over the cell limit, and no parent has been laid out on the current RTL
      - ``make pnr`` (*Synthesis and layout*, sections "Layout blocks" and "Results")
 
 Second review
@@ -598,7 +598,7 @@ On the merged RTL ``pytest dv/unit/tagpipe`` gave 32 passes and the two expected
      - stash quota exceeded
      - Fault, found by reading the RTL against *Knighton-LLC interface*. Fixed. A stash is charged to the partition that owns the line after it, its own on a miss that allocates and the line's on a hit, and only that partition's stash quota counts. ``kn_repl`` keeps the 64 stash quotas in flops instead of the partition RAM and flags in T3 every partition at its stash quota, with the net stash step of the commit in T4 counted. ``kn_tp_decide`` selects the flag of each way's partition and takes the hit way's flag for a stash hit and the request partition's flag for a stash miss. The T2 stash compare is gone. ``kn_repl_chk.a_stash_within_quota`` now checks every partition: its stash occupancy rises only from below the stash quota that its T3 decision saw. ``kn_tagpipe_chk.a_stash_occupancy_matches_tags`` compares every stash occupancy counter with the stash bits in the tags.
      - fixed
-     - ``test_repl[stash_hits_onto_full_partition]`` (stashes of partitions 1 and 3 onto the lines of partition 2 at spacings 0 to 4, occupancy sampled every cycle), which failed on the RTL before the fix with partition 2 at 5 stashed lines against a quota of 3. The tag-pipe testbench now checks the stash increment of every commit against the unit reference in all its tests. ``make synth UNIT=kn_repl SIZE=layout`` gives 36,853 cells and 115.7 ps of slack, against 25,109 cells and 54.1 ps before.
+     - ``test_repl[stash_hits_onto_full_partition]`` (stashes of partitions 1 and 3 onto the lines of partition 2 at spacings 0 to 4, occupancy sampled every cycle), which failed on the RTL before the fix with partition 2 at 5 stashed lines against a quota of 3. The tag-pipe testbench now checks the stash increment of every commit against the unit reference in all its tests. ``make synth UNIT=kn_repl SIZE=layout`` gave 36,853 cells and 115.7 ps of slack on commit c225c0b, against 25,109 cells and 54.1 ps before the fix.
    * - 17
      - An MSHR retires while a miss woken for it, or for a free entry, is in T3.
      - data corruption, hang
@@ -626,7 +626,7 @@ After its nets between units were buffered, the layout-size ``kn_top`` had one p
      - timing failure
      - The way-off vector is a register of ``kn_tp_array`` (``way_off_q``), the tag RAMs take the power-down mask one cycle after ``kn_maint``, and the T2 error flags are settled in T1, leaving only the T4 forward in T2 with a flag of its own.
      - fixed; the full-size ``make synth`` has not been run on the current RTL
-     - ``make synth UNIT=kn_top SIZE=layout`` with its ``make synth-buffered SIZE=layout`` on the current RTL, where every path between slice-0 units meets after buffering, those from ``kn_maint`` by 1,321.7 ps (README, "Known issues"); ``make synth UNIT=kn_tagpipe SIZE=layout`` and ``make synth UNIT=kn_tp_array SIZE=layout`` (table below); ``kn_tp_array_chk.a_way_off_register``, ``a_tag_gating_delayed`` and ``a_no_write_to_gated_way``; ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port``, ``test_power_down_dirty_way``, ``test_tagpipe[way_power_cycle_under_traffic]`` and ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``
+     - ``make synth UNIT=kn_top SIZE=layout`` with its ``make synth-buffered SIZE=layout`` on commit 1499db1, where every path between slice-0 units met after buffering, those from ``kn_maint`` by 1,321.7 ps (*Synthesis and layout*, "Buffered paths between units"); ``make synth UNIT=kn_tagpipe SIZE=layout`` and ``make synth UNIT=kn_tp_array SIZE=layout`` (table below); ``kn_tp_array_chk.a_way_off_register``, ``a_tag_gating_delayed`` and ``a_no_write_to_gated_way``; ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port``, ``test_power_down_dirty_way``, ``test_tagpipe[way_power_cycle_under_traffic]`` and ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``
 
 The path runs through two units and back within T2. The uncorrectable flags of the sixteen ways go from ``kn_tp_array`` to the repair lookup of ``kn_mshr``, whose repair record comes back into the T2 rebuild of ``kn_tagpipe`` and from there into the walk-scope compare of ``kn_tp_prep``. Bit 0 of ``kn_tp_prep_t`` is ``maint_in_scope``, which takes the entry of the operation's own way and compares it with the range of the walk command. The flag of a way was cleared for an off way, and the way-off vector was formed in the cycle, as the OR of ``pwr_down_q`` of ``kn_maint`` with the walk and cold registers of ``kn_tp_array``. The table follows the worst bit, ``pwr_down_q[2]``, through the units. Arrivals are in ps from the clock edge.
 
@@ -742,7 +742,7 @@ A block laid out on its own gets the common port budgets of the unit SDC, 705 ps
      - timing failure of a layout block
      - The T3 register of the match (``match_t3_q``) is in ``kn_atomic``, reset like the control state because the T3 check is read from it, and the ports ``match_t2_o`` and ``match_t3_i`` are gone. The retirement inputs now end at flops of the block. The ports left without a flop inside the block (``excl_ok_t3_o``, ``pair_busy_t3_o``) are driven from the T4 record registers of ``kn_tagpipe`` through a few gates and meet the common budgets, so no port budget of its own is needed.
      - fixed
-     - ``make synth UNIT=kn_atomic SIZE=layout``: 29,775 cells and 471.0 ps (29,973 cells and -246.1 ps before), worst path ``set_t4_i`` to ``excl_ok_t3_o`` at depth 10, and the retirement path to ``match_t3_q`` at 472.3 ps; ``make gls-run GLS_RUN_UNIT=kn_atomic``, whose wrapper now checks the T3 result, since the match no longer leaves the block; the exclusive and atomic tests of ``dv/unit/tagpipe`` and ``dv/top``
+     - ``make synth UNIT=kn_atomic SIZE=layout`` on commit 028e5e8, with the common budgets: 29,775 cells and 471.0 ps (29,973 cells and -246.1 ps before), worst path ``set_t4_i`` to ``excl_ok_t3_o`` at depth 10, and the retirement path to ``match_t3_q`` at 472.3 ps; ``make gls-run GLS_RUN_UNIT=kn_atomic``, whose wrapper now checks the T3 result, since the match no longer leaves the block; the exclusive and atomic tests of ``dv/unit/tagpipe`` and ``dv/top``
 
 Victim choice of kn_repl
 ========================
@@ -760,11 +760,11 @@ Once every block port that its parent drives through its own logic took the budg
      - state
      - covering test or run
    * - 1
-     - ``make synth UNIT=kn_repl SIZE=layout`` with the measured budgets: ``entry_t3_i`` arrives at 383.8 ps plus the wire allowance, and the victim path to ``way_t3_o``, which has 735.5 ps of decision logic behind it in ``kn_tagpipe``, misses 2.35 ns by 29.3 ps.
+     - ``make synth UNIT=kn_repl SIZE=layout`` on commit 0596c0b with the measured budgets: ``entry_t3_i`` arrives at 383.8 ps plus the wire allowance, and the victim path to ``way_t3_o``, which has 735.5 ps of decision logic behind it in ``kn_tagpipe``, misses 2.35 ns by 29.3 ps.
      - timing failure of a layout block
      - ``kn_repl`` takes the registered T3 entries and RRPVs with the T4 tag and RRIP writes and the way-off vector, and forms the corrected entries itself. The logic is the same as in ``kn_tp_correct``, which keeps its copy for the decision. ``kn_tagpipe_chk.a_repl_entries_match_decision`` checks that both copies agree in every T3 cycle.
      - fixed
-     - ``make synth UNIT=kn_repl SIZE=layout``: 37,428 cells and 60.5 ps (worst from ``tag_we_t4_i`` to ``way_t3_o``), with ``entry_t3_i`` now measured at 105.9 ps (``make port-budgets UNIT=kn_tagpipe``); ``dv/unit/tagpipe`` (48 passed and the strict expected failure) with the new assertion
+     - ``make synth UNIT=kn_repl SIZE=layout`` on commit 916c803: 37,428 cells and 60.5 ps (worst from ``tag_we_t4_i`` to ``way_t3_o``), with ``entry_t3_i`` now measured at 105.9 ps (``make port-budgets UNIT=kn_tagpipe``); ``dv/unit/tagpipe`` (48 passed and the strict expected failure) with the new assertion
 
 Paths across the data array blocks
 ==================================
@@ -798,7 +798,7 @@ The first layouts of the data array blocks missed setup on paths that run throug
      - timing failure
      - ``lock_set_i``, ``lock_way_i`` and ``lock_valid_i`` get their arrivals in ``kn_data`` (116.8, 113.6 and 237.4 ps from ``make port-budgets UNIT=kn_data``) with 235 ps for the wires. Registering them inside the block would need a copy of the five lock stages fed from its own issue, so the budget is the cheaper fix, and the lock logic is unchanged.
      - fixed; not laid out again
-     - ``make synth UNIT=kn_data_issue SIZE=layout`` (85.1 ps of slack, now from ``head_op_i`` to ``issue_rec_o``); ``make gls-run GLS_RUN_UNIT=kn_data_issue``
+     - ``make synth UNIT=kn_data_issue SIZE=layout`` (85.1 ps of slack on commit 0596c0b, from ``head_op_i`` to ``issue_rec_o``); ``make gls-run GLS_RUN_UNIT=kn_data_issue``
 
 Timing of the reorder buffer start path
 =======================================
