@@ -105,15 +105,14 @@ Layout
 
 Verification
 - `.ci/run` has not run on the current RTL. Its last run, on commit 1499db1, passed with 408 tests (*Knighton-LLC verification plan*, "Status"), and the nine tests added since have run only on their own.
-- The full-size tests (`make test-full`) take hours and stay out of CI. All 11 passed on commit 57b35af, and they have not run on the current RTL.
-- Every full-size test ends with a clean of all lines, a walk of 32,768 ways per slice, so even the shortest simulates more than 35,000 cycles.
+- The full-size tests (`make test-full`) take hours and stay out of CI, because each ends with a clean of all lines, a walk of 32,768 ways per slice (*Knighton-LLC verification plan*, "Sizes"). All 11 passed on commit 57b35af, and they have not run on the current RTL.
 - `make model` passes on the current models, but the kn_tagpipe model stays within its 300 s limit only with a core of its own (*Protocol models*).
 - The replay pick has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`, `test_mshr_mem[test_repair_hold_reallocated]`), and `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
 - The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
 - Ten findings of *Design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
-- `test_partition_isolation` measures a hit rate of 1.000 both alone and beside the stream, so its 2-point limit is never approached.
+- `test_partition_isolation` measured a hit rate of 1.000 both alone and beside the stream (`make test`, 1499db1), so its 2-point limit is not approached.
 - No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed on commit 124efb1 in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
