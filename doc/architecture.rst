@@ -89,7 +89,7 @@ One exception keeps the fill-error invalidations bounded. An invalidation that h
 
 The empty-slot request comes from a flop in ``kn_data``, and the init and admission flags come from the tag pipe, but all three reach ingress late in the cycle, so they take no part in the choice. Ingress picks the source and drives the operation bus as if the slot were open, and the three signals only cancel the pick: the valid, the FIFO pops, the arbiter pointers, the share window and the age counter. The operation bus into T1 therefore does not wait for them. When they still took part in the choice, a full-size synthesis of ``kn_ingress`` alone missed the clock on that path by 67.6 ps from the empty-slot request and by 62.7 ps from the init flag (``make synth UNIT=kn_ingress SIZE=full``).
 
-Ingress also holds the token buckets of the partition regulators (``kn_regulator``). One bucket is refilled every 4 cycles in turn, so each of the 64 gets RATE tokens once per 256 cycles, capped at BURST. A configuration write refills the bucket to BURST. A request whose partition has no positive balance is not picked, and because a port FIFO keeps its order, the requests behind it in that FIFO wait too. The bucket is charged when a miss commits in T4, so a throttled partition never holds MSHRs while it waits for tokens. The balance can therefore go below zero by the misses already in flight. Rate and burst sit in a 64-entry RAM that is read in the cycle before a bucket is refilled, and one adder and one decrement serve all 64 buckets, since at most one is refilled and one charged in a cycle. A configuration write in the read cycle is forwarded to the refill that follows.
+Ingress also holds the token buckets of the partition regulators (``kn_regulator``). One bucket is refilled every 4 cycles in turn, so each of the 64 gets RATE tokens once per 256 cycles, capped at BURST. A write of PART_REGULATOR refills the bucket to BURST. The partition table broadcast carries a flag that marks such a write, and ingress passes only flagged broadcasts to the regulator, so a write of the way mask or the quotas leaves the bucket and its debt alone. A request whose partition has no positive balance is not picked, and because a port FIFO keeps its order, the requests behind it in that FIFO wait too. The bucket is charged when a miss commits in T4, so a throttled partition never holds MSHRs while it waits for tokens. The balance can therefore go below zero by the misses already in flight. Rate and burst sit in a 64-entry RAM that is read in the cycle before a bucket is refilled, and one adder and one decrement serve all 64 buckets, since at most one is refilled and one charged in a cycle. A PART_REGULATOR write in the read cycle is forwarded to the refill that follows.
 
 Each operation gets an age, a sequence number, when it is first picked, and it keeps that age through every replay until it commits.
 
@@ -290,7 +290,7 @@ Replacement and partitions
 
 The request policy table is in the interface specification. ``kn_repl`` keeps 2-bit RRIP. The candidates for a victim are the ways in the partition's mask that are powered and not pending. An invalid candidate is taken first, and otherwise the first candidate with the highest RRPV, aging only the candidates. Every read or write hit sets RRPV to 0 unless it carries the no-allocate hint, and allocations insert at the RRPV of the allocation hint.
 
-Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask and capacity quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and every stash quota in flops beside its stash occupancy counter (see Stashing). ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state, and both parts take it in that cycle.
+Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask and capacity quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and every stash quota in flops beside its stash occupancy counter (see Stashing). ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state. ``kn_repl`` takes every broadcast in that cycle, and ``kn_regulator`` only those of a PART_REGULATOR write.
 
 The hit and miss counts of a partition share a 96-bit row of a 64-entry RAM. The row of the operation in T4 is read in T4 and written back incremented in T5, and a second copy of the RAM, written alongside, answers the status bus. A read returns the old row when that row is written in the same cycle, so the last write is kept and forwarded to the next update and to a status answer for its partition. A status read therefore sees every count committed before the request, as it did when the counters were flops. Both copies are written to zero, one row per cycle, in the first 64 cycles after reset, within the tag initialization. The occupancy and stash occupancy counters stay in flops. One operation can change three partitions at once (its own allocation, its victim and a way lost to a tag error), so a RAM version needs three single-writer parts per counter, each read twice per cycle. At 64 x 16 bits each part stays below the macro size and would be built from flops anyway, with more cells than the 64 counters. The memory-byte counters are in ``kn_mem``.
 

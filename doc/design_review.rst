@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and fixed.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Cases 9 and 10 were found later by directed tests and fixed.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +237,12 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - A clean keeps the victim flag, which gives its records the line of the memory write, but the bank issue gives it no victim phase, because its own read already takes the line to the write-back buffer.
      - fixed
      - ``test_clean_uncorrectable_counted_once``, which failed before the fix with two events and two records and passes with it. Both records named the line correctly before the fix too (``test_uncorrectable_line_logged_address``).
+   * - 10
+     - A regulated partition (PART_REGULATOR 0x8004_0001: ENABLE, BURST 4, RATE 1) streams read misses into one slice while software rewrites its own row unchanged every 200 cycles, alternating PART_QUOTA and PART_WAY_MASK. The register block broadcast the whole row for a write of any field, and the regulator took every broadcast as a regulator write, which set the balance to BURST and forgave its debt. The slice committed 232 misses in 5,715 cycles, where the bound of *Knighton-LLC interface*, section "Regulator", allows 43.
+     - isolation loss
+     - The broadcast carries a flag that marks a PART_REGULATOR write, and ingress writes the regulator only for a flagged broadcast. ``kn_repl`` still takes every broadcast, and the table row is unchanged.
+     - fixed
+     - ``test_ingress[test_regulator_table_writes]``, which failed before the fix (22 misses in a window of 106 cycles against a bound of 21); ``test_csr[partition_broadcast-layout]`` and ``[partition_broadcast-full]`` for the flag; ``kn_ingress_chk.a_balance_rises_on_refill_or_write``
 
 Review of the pipelined data path and the table changes
 =======================================================
@@ -901,7 +907,7 @@ The plan was silent or loose on the points below, and the specification settles 
    * - hints
      - The no-allocate hint overrides the stash hint. Atomics follow the allocation rules of partial writes, so a no-allocate atomic miss writes its result to memory.
    * - regulator
-     - Balance in whole tokens. The buckets are refilled in turn, one every 4 cycles, so each gets RATE tokens (1 to 256) once per 256 cycles, capped at BURST tokens (1 to 4,095). One token is charged per counted miss at commit, nothing is picked while the balance is not positive, and every write refills the bucket to BURST.
+     - Balance in whole tokens. The buckets are refilled in turn, one every 4 cycles, so each gets RATE tokens (1 to 256) once per 256 cycles, capped at BURST tokens (1 to 4,095). One token is charged per counted miss at commit, nothing is picked while the balance is not positive, and every write of PART_REGULATOR refills the bucket to BURST, while writes of the way mask and quotas leave it alone.
    * - counters
      - Hit or miss is decided by tag match (pending lines are hits) at commit and counted once per line request. Memory bytes count 64 per transaction at the address handshake, fills and write-arounds for the requester and write-backs for the line's owner.
    * - uncorrectable pattern

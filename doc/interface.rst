@@ -527,7 +527,7 @@ A line request is counted once, when its slice commits it, as a hit if its tag m
 Regulator
 ---------
 
-Each slice keeps one token bucket for each partition, with a signed balance in whole tokens. The slice refills the 64 buckets in turn, one every 4 cycles, so each bucket gets RATE tokens once every 256 cycles and is then capped at BURST. Every miss of the partition (as counted above) takes one token when it commits. While the regulator is enabled, the slice picks no new request of the partition while its balance is zero or below. Replays of requests already picked go on, so the balance can fall below zero by the misses already in flight. A write of PART_REGULATOR sets the balance to BURST in every slice, and a disabled regulator admits every request.
+Each slice keeps one token bucket for each partition, with a signed balance in whole tokens. The slice refills the 64 buckets in turn, one every 4 cycles, so each bucket gets RATE tokens once every 256 cycles and is then capped at BURST. Every miss of the partition (as counted above) takes one token when it commits. While the regulator is enabled, the slice picks no new request of the partition while its balance is zero or below. Replays of requests already picked go on, so the balance can fall below zero by the misses already in flight. A write of PART_REGULATOR sets the balance to BURST in every slice, even when it rewrites the same values, and a write of PART_WAY_MASK or PART_QUOTA leaves the enable and the balance as they are. A disabled regulator admits every request.
 
 The long-run miss rate of a partition in one slice is therefore at most RATE/256 lines per cycle, which is RATE x 106.25 MB/s of memory reads at 425 MHz. Over any window of T cycles the partition commits at most BURST + RATE x (T / 256 + 1) + 16 misses in a slice. The extra RATE is there because a window of T cycles can hold T / 256 + 1 refills, and the 16 covers requests picked before earlier misses took their tokens. Hits of the partition wait too while the balance is not positive. A request waiting for tokens also holds the requests behind it in the same port queue, whatever their partition, so partitions that must not affect each other should use separate ports.
 

@@ -883,7 +883,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - passed (2)
    * - ``test_csr[partition_broadcast-layout]``, ``[partition_broadcast-full]``
      - layout, full
-     - partition register writes broadcast to every slice with index and fields
+     - partition register writes broadcast to every slice with index and fields, and only a PART_REGULATOR write carries the regulator flag
      - passed (2)
    * - ``test_csr[injection-layout]``, ``[injection-full]``
      - layout, full
@@ -1049,6 +1049,10 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - 4 ports, 2 core
      - a regulated partition whose requests all miss is admitted at RATE per 256 cycles while another keeps its share
      - passed
+   * - ``test_ingress[test_regulator_table_writes]``
+     - 4 ports, 2 core
+     - a regulated partition (RATE 1, BURST 4) whose requests all miss while its unchanged row is broadcast as a mask or quota write every 61 or 68 cycles for 2,560 cycles: every window of T cycles between commits holds at most BURST + RATE x (T / 256 + 1) + 16 misses. A PART_REGULATOR write of BURST 40 then gives at least 40 misses within 200 cycles. ``kn_ingress_chk`` asserts in every test that a balance rises only in its refill slot or with a regulator write
+     - not in the CI run
    * - ``test_maint[range_walk-s4_i2]``, ``[range_walk-layout_i1]``
      - 4 slices of 64 sets (slice 2), 2 of 256 (slice 1)
      - five ranges walked by address: exactly the lines of the slice in the range, in order, with the right operation

@@ -16,6 +16,7 @@ bind kn_csr kn_csr_chk #(
     .init_done              (init_done),
     .maint_busy             (maint_busy),
     .csr_slice_part_wr_o    (csr_slice_part_wr_o),
+    .csr_slice_part_wr_reg_o(csr_slice_part_wr_reg_o),
     .csr_slice_maint_start_o(csr_slice_maint_start_o),
     .csr_slice_inject_o     (csr_slice_inject_o),
     .csr_slice_stat_req_o   (csr_slice_stat_req_o),

@@ -20,6 +20,7 @@ module kn_csr_chk
     input logic        maint_busy,
 
     input logic                  csr_slice_part_wr_o,
+    input logic                  csr_slice_part_wr_reg_o,
     input logic                  csr_slice_maint_start_o,
     input logic [NUM_SLICES-1:0] csr_slice_inject_o,
     input logic [NUM_SLICES-1:0] csr_slice_stat_req_o,
@@ -94,6 +95,11 @@ module kn_csr_chk
   a_broadcast_with_pready :
   assert property (@(posedge clk_i) disable iff (check_off) csr_slice_part_wr_o |-> apb_pready_o)
   else $error("partition write broadcast outside its access");
+
+  a_regulator_flag_with_broadcast :
+  assert property (@(posedge clk_i) disable iff (check_off)
+                   csr_slice_part_wr_reg_o |-> csr_slice_part_wr_o)
+  else $error("regulator write flag without a partition broadcast");
 
   // Status bus: one request at a time, to one slice
   a_stat_onehot :

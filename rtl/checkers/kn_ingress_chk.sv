@@ -4,7 +4,8 @@ module kn_ingress_chk
 #(
     parameter int unsigned NUM_PORTS = KN_NUM_PORTS,
     // Offer to pick of a fill-error invalidation, in cycles of waiting
-    parameter int unsigned INVAL_WAIT_MAX = 2
+    parameter int unsigned INVAL_WAIT_MAX = 2,
+    parameter int unsigned BALANCE_W = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +29,14 @@ module kn_ingress_chk
     input logic        [          4:0] share_used_i,
     input logic        [          4:0] maint_share_i,
     input logic                        port_req_i,
+
+    input logic                                part_wr_i,
+    input logic                                part_wr_reg_i,
+    input logic [KN_PART_W-1:0]                part_wr_idx_i,
+    input logic                                refill_i,
+    input logic [KN_PART_W-1:0]                refill_part_i,
+    input logic [ KN_PARTS-1:0]                reg_en_i,
+    input logic [ KN_PARTS-1:0][BALANCE_W-1:0] balance_i,
 
     input logic                wdb_alloc_i,
     input logic [KN_WDB_W-1:0] wdb_alloc_idx_i,
@@ -99,6 +108,39 @@ module kn_ingress_chk
   a_maint_share :
   assert property (pick_internal_i && port_req_i |-> (share_used_i < 5'(maint_share_i)))
   else $error("maintenance above its share of slots");
+
+  // A mask or quota write leaves the regulator alone. So an enable changes
+  // only with a regulator write, and a balance rises only in its own refill
+  // slot or with a regulator write of its partition.
+  logic [KN_PARTS-1:0] reg_en_q;
+  logic reg_write_q;
+
+  always_ff @(posedge clk_i) begin
+    reg_en_q <= reg_en_i;
+    reg_write_q <= part_wr_i && part_wr_reg_i;
+  end
+
+  a_reg_en_on_regulator_write :
+  assert property ((reg_en_i != reg_en_q) |-> reg_write_q)
+  else $error("regulator enable changed without a PART_REGULATOR write");
+
+  for (genvar p = 0; p < KN_PARTS; p++) begin : g_balance
+    logic signed [BALANCE_W-1:0] balance;
+    logic signed [BALANCE_W-1:0] balance_q;
+    logic rise_allowed_q;
+
+    assign balance = balance_i[p];
+
+    always_ff @(posedge clk_i) begin
+      balance_q <= balance;
+      rise_allowed_q <= (refill_i && (refill_part_i == KN_PART_W'(p))) ||
+          (part_wr_i && part_wr_reg_i && (part_wr_idx_i == KN_PART_W'(p)));
+    end
+
+    a_balance_rises_on_refill_or_write :
+    assert property ((balance > balance_q) |-> rise_allowed_q)
+    else $error("balance of partition %0d rose outside its refill and a PART_REGULATOR write", p);
+  end
 
   // Credits follow pops by one cycle, so none leaves before init
   a_rd_credit_after_pop :

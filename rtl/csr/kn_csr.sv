@@ -38,6 +38,7 @@ module kn_csr
 
     // Partition table broadcast and global configuration
     output logic                          csr_slice_part_wr_o,
+    output logic                          csr_slice_part_wr_reg_o,
     output logic          [KN_PART_W-1:0] csr_slice_part_wr_idx_o,
     output kn_part_cfg_t                  csr_slice_part_wr_cfg_o,
     output kn_slice_cfg_t                 csr_slice_cfg_o,
@@ -182,6 +183,7 @@ module kn_csr
       .apb_pwdata_i           (apb_pwdata_i),
       .read_value_o           (part_read_value),
       .csr_slice_part_wr_o    (csr_slice_part_wr_o),
+      .csr_slice_part_wr_reg_o(csr_slice_part_wr_reg_o),
       .csr_slice_part_wr_idx_o(csr_slice_part_wr_idx_o),
       .csr_slice_part_wr_cfg_o(csr_slice_part_wr_cfg_o)
   );

@@ -3,7 +3,8 @@
 // After reset we write every entry of the table RAM with its reset value, one
 // per cycle. An access reads the addressed entry in its decode cycle. A write
 // merges its field into that entry in the next cycle, writes it back and
-// broadcasts the whole entry to the slices in the cycle PREADY rises.
+// broadcasts the whole entry to the slices in the cycle PREADY rises, with a
+// flag that marks a write of the regulator field.
 module kn_csr_part
   import kn_pkg::*;
   import kn_csr_pkg::*;
@@ -25,6 +26,7 @@ module kn_csr_part
 
     // Broadcast to the slices
     output logic                         csr_slice_part_wr_o,
+    output logic                         csr_slice_part_wr_reg_o,
     output logic         [KN_PART_W-1:0] csr_slice_part_wr_idx_o,
     output kn_part_cfg_t                 csr_slice_part_wr_cfg_o
 );
@@ -56,6 +58,7 @@ module kn_csr_part
   kn_part_cfg_t part_merged;
 
   logic part_wr_q;
+  logic part_wr_reg_q;
   logic [KN_PART_W-1:0] part_wr_idx_q;
   kn_part_cfg_t part_wr_cfg_q;
 
@@ -137,8 +140,10 @@ module kn_csr_part
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_wr_q <= 1'b0;
+      part_wr_reg_q <= 1'b0;
     end else begin
       part_wr_q <= write_i;
+      part_wr_reg_q <= write_i && (part_field_q == KN_PART_FIELD_REGULATOR);
     end
   end
 
@@ -150,6 +155,7 @@ module kn_csr_part
   end
 
   assign csr_slice_part_wr_o = part_wr_q;
+  assign csr_slice_part_wr_reg_o = part_wr_reg_q;
   assign csr_slice_part_wr_idx_o = part_wr_idx_q;
   assign csr_slice_part_wr_cfg_o = part_wr_cfg_q;
 

@@ -64,6 +64,7 @@ module kn_ingress
     // Configuration; ingress reads the regulator fields and the maintenance
     // share only
     input logic                          csr_part_wr_i,
+    input logic                          csr_part_wr_reg_i,
     input logic          [KN_PART_W-1:0] csr_part_wr_idx_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input kn_part_cfg_t                  csr_part_wr_cfg_i,
@@ -124,11 +125,15 @@ module kn_ingress
   logic [KN_WDB_W-1:0] wdb_alloc_idx;
   logic wdb_alloc;
   kn_wdata_t wdb_alloc_data;
+  logic regulator_cfg_wr;
+
+  // Only a write of the regulator field reconfigures and refills the bucket
+  assign regulator_cfg_wr = csr_part_wr_i && csr_part_wr_reg_i;
 
   kn_regulator u_regulator (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .cfg_wr_i   (csr_part_wr_i),
+      .cfg_wr_i   (regulator_cfg_wr),
       .cfg_idx_i  (csr_part_wr_idx_i),
       .cfg_en_i   (csr_part_wr_cfg_i.reg_en),
       .cfg_rate_i (csr_part_wr_cfg_i.rate),

@@ -69,6 +69,7 @@ module kn_slice
     // Register block
     output logic                          slice_csr_init_done_o,
     input  logic                          csr_slice_part_wr_i,
+    input  logic                          csr_slice_part_wr_reg_i,
     input  logic          [KN_PART_W-1:0] csr_slice_part_wr_idx_i,
     input  kn_part_cfg_t                  csr_slice_part_wr_cfg_i,
     input  kn_slice_cfg_t                 csr_slice_cfg_i,
@@ -281,6 +282,7 @@ module kn_slice
       .data_ingress_wdb_free_i       (data_ingress_wdb_free),
       .data_ingress_wdb_free_idx_i   (data_ingress_wdb_free_idx),
       .csr_part_wr_i                 (csr_slice_part_wr_i),
+      .csr_part_wr_reg_i             (csr_slice_part_wr_reg_i),
       .csr_part_wr_idx_i             (csr_slice_part_wr_idx_i),
       .csr_part_wr_cfg_i             (csr_slice_part_wr_cfg_i),
       .csr_slice_cfg_i               (csr_slice_cfg_i)

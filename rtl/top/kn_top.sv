@@ -137,6 +137,7 @@ module kn_top
   // Register block to slices
   logic          [NUM_SLICES-1:0]                 slice_csr_init_done;
   logic                                           csr_slice_part_wr;
+  logic                                           csr_slice_part_wr_reg;
   logic          [ KN_PART_W-1:0]                 csr_slice_part_wr_idx;
   kn_part_cfg_t                                   csr_slice_part_wr_cfg;
   kn_slice_cfg_t                                  csr_slice_cfg;
@@ -251,6 +252,7 @@ module kn_top
       .irq_o                    (irq_o),
       .slice_csr_init_done_i    (slice_csr_init_done),
       .csr_slice_part_wr_o      (csr_slice_part_wr),
+      .csr_slice_part_wr_reg_o  (csr_slice_part_wr_reg),
       .csr_slice_part_wr_idx_o  (csr_slice_part_wr_idx),
       .csr_slice_part_wr_cfg_o  (csr_slice_part_wr_cfg),
       .csr_slice_cfg_o          (csr_slice_cfg),
@@ -333,6 +335,7 @@ module kn_top
         .m_axi_rlast_i            (m_axi_rlast_i[s]),
         .slice_csr_init_done_o    (slice_csr_init_done[s]),
         .csr_slice_part_wr_i      (csr_slice_part_wr),
+        .csr_slice_part_wr_reg_i  (csr_slice_part_wr_reg),
         .csr_slice_part_wr_idx_i  (csr_slice_part_wr_idx),
         .csr_slice_part_wr_cfg_i  (csr_slice_part_wr_cfg),
         .csr_slice_cfg_i          (csr_slice_cfg),

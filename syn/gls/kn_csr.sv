@@ -50,6 +50,7 @@ module kn_gls_unit (
       .irq_o                    (irq),
       .slice_csr_init_done_i    (slice_init_done),
       .csr_slice_part_wr_o      (part_wr),
+      .csr_slice_part_wr_reg_o  (),
       .csr_slice_part_wr_idx_o  (),
       .csr_slice_part_wr_cfg_o  (),
       .csr_slice_cfg_o          (slice_cfg),

@@ -90,6 +90,7 @@ module kn_gls_unit (
       .data_ingress_wdb_free_i       (1'b0),
       .data_ingress_wdb_free_idx_i   ('0),
       .csr_part_wr_i                 (1'b0),
+      .csr_part_wr_reg_i             (1'b0),
       .csr_part_wr_idx_i             ('0),
       .csr_part_wr_cfg_i             ('0),
       .csr_slice_cfg_i               (cfg)

@@ -266,8 +266,9 @@ async def partition_broadcast(dut):
 
     await env.write(part_addr("QUOTA", 5), (100 << 16) | 200)
     assert len(writes) == 1
-    cycle, idx, cfg, pready = writes[0]
+    cycle, idx, cfg, pready, regulator = writes[0]
     assert idx == 5 and pready == 1
+    assert regulator == 0, "a PART_QUOTA write is flagged as a regulator write"
     assert cfg == {
         "way_mask": 0xFFFF,
         "quota": 200,
@@ -283,6 +284,8 @@ async def partition_broadcast(dut):
     assert len(writes) == 4
     assert writes[1][1] == 5 and writes[1][2]["rate"] == 7 and writes[1][2]["burst"] == 5 and writes[1][2]["reg_en"] == 1
     assert writes[1][2]["quota"] == 200
+    # Only the PART_REGULATOR write carries the regulator flag
+    assert [w[4] for w in writes] == [0, 1, 0, 0], [w[4] for w in writes]
     assert writes[2][1] == 63 and writes[2][2]["way_mask"] == 3 and writes[2][2]["quota"] == LINES_PER_SLICE
     assert writes[3][2] == {
         "way_mask": 0xF000,

@@ -117,7 +117,10 @@ class SliceModel:
         # Partition broadcast
         if get(dut.csr_slice_part_wr_o):
             cfg = unpack(get(dut.csr_slice_part_wr_cfg_o), PART_CFG)
-            self.part_writes.append((self.cycle, get(dut.csr_slice_part_wr_idx_o), cfg, get(dut.apb_pready_o)))
+            self.part_writes.append((self.cycle, get(dut.csr_slice_part_wr_idx_o), cfg, get(dut.apb_pready_o),
+                                     get(dut.csr_slice_part_wr_reg_o)))
+        else:
+            assert not get(dut.csr_slice_part_wr_reg_o), "regulator write flag without a broadcast"
 
         # Way power follows the request after a per-slice delay
         requested = unpack(get(dut.csr_slice_cfg_o), SLICE_CFG)["way_power"]

@@ -102,6 +102,7 @@ class Tb:
         self.share = 16
         self.on_pick = None
         self.dist_enabled = True
+        self.part_wr_at = {}  # cycle -> (partition, row, regulator field written)
 
     async def start(self):
         dut = self.dut
@@ -122,20 +123,23 @@ class Tb:
                      "maint_ingress_valid_i", "maint_ingress_op_i", "data_ingress_fix_valid_i",
                      "data_ingress_fix_set_i", "data_ingress_fix_way_i", "data_ingress_bubble_req_i",
                      "data_ingress_wdb_rd_i", "data_ingress_wdb_rd_idx_i", "data_ingress_wdb_free_i",
-                     "data_ingress_wdb_free_idx_i", "csr_part_wr_i", "csr_part_wr_idx_i", "csr_part_wr_cfg_i",
-                     "tagpipe_ingress_init_done_i"]:
+                     "data_ingress_wdb_free_idx_i", "csr_part_wr_i", "csr_part_wr_reg_i", "csr_part_wr_idx_i",
+                     "csr_part_wr_cfg_i", "tagpipe_ingress_init_done_i"]:
             getattr(dut, name).value = 0
         dut.tagpipe_ingress_admit_i.value = 1
         dut.csr_slice_cfg_i.value = SLICE_CFG.pack(maint_share=self.share)
 
     async def config_part(self, part, **cfg):
+        """Broadcast of a PART_REGULATOR write outside the stepped run."""
         dut = self.dut
         await RisingEdge(dut.clk_i)
         dut.csr_part_wr_i.value = 1
+        dut.csr_part_wr_reg_i.value = 1
         dut.csr_part_wr_idx_i.value = part
         dut.csr_part_wr_cfg_i.value = PART_CFG.pack(way_mask=0xFFFF, **cfg)
         await RisingEdge(dut.clk_i)
         dut.csr_part_wr_i.value = 0
+        dut.csr_part_wr_reg_i.value = 0
 
     async def step(self):
         dut = self.dut
@@ -169,6 +173,16 @@ class Tb:
         idx = self.wdb_read.get(c)
         dut.data_ingress_wdb_rd_i.value = 1 if idx is not None else 0
         dut.data_ingress_wdb_rd_idx_i.value = idx or 0
+        part_wr = self.part_wr_at.pop(c, None)
+        if part_wr is not None:
+            part, row, regulator = part_wr
+            dut.csr_part_wr_i.value = 1
+            dut.csr_part_wr_reg_i.value = int(regulator)
+            dut.csr_part_wr_idx_i.value = part
+            dut.csr_part_wr_cfg_i.value = PART_CFG.pack(**row)
+        else:
+            dut.csr_part_wr_i.value = 0
+            dut.csr_part_wr_reg_i.value = 0
 
         await ReadOnly()
         self.dist.sample(dut)
@@ -502,3 +516,66 @@ async def test_regulator(dut):
     other = len([1 for c, op in tb.picks if op["part"] == 6])
     assert other >= 256 * periods - len(times) - 30, f"partition 6 got only {other} picks"
     dut._log.info("regulated partition: %d admitted in %d cycles, expected %.0f", got, window, expect)
+
+
+def regulator_bound(burst, rate, cycles):
+    """Misses a regulated partition may commit in a window of the given length
+    (*Knighton-LLC interface*, "Regulator")."""
+    return burst + rate * (cycles // 256 + 1) + 16
+
+
+@cocotb.test()
+async def test_regulator_table_writes(dut):
+    """Writes of PART_WAY_MASK and PART_QUOTA of a regulated partition leave
+    its bucket alone, and a PART_REGULATOR write sets the balance to BURST."""
+    tb = Tb(dut)
+    await tb.start()
+    tb.init_done = 1
+    part, rate, burst = 20, 1, 4
+    row = dict(way_mask=0xFFFF, quota=0x1000, stash_quota=0x1000, reg_en=1, rate=rate, burst=burst)
+    await tb.config_part(part, reg_en=1, rate=rate, burst=burst)
+    for s in range(6000):
+        tb.dist.rd[0].append(read_hdr(0, s, part=part))
+
+    # Every request of the partition misses and commits in T4
+    commits = []
+
+    def miss(cycle, op):
+        if op["part"] == part:
+            tb.miss_alloc[cycle + 4] = part
+            commits.append(cycle + 4)
+    tb.on_pick = miss
+
+    # The partition's own row comes back unchanged with every mask or quota
+    # write, at spacings that move across its refill slot
+    cycles = 256 * 10
+    start = tb.cycle
+    at = start + 40
+    spacing = [61, 68]
+    while at < start + cycles - 8:
+        tb.part_wr_at[at] = (part, row, False)
+        at += spacing[0]
+        spacing.reverse()
+    await tb.run(cycles)
+    done = [c for c in commits if c <= tb.cycle]
+    assert len(done) >= burst, f"only {len(done)} misses committed, BURST is {burst}"
+    for i in range(len(done)):
+        for j in range(i, len(done)):
+            window = done[j] - done[i] + 1
+            count = j - i + 1
+            assert count <= regulator_bound(burst, rate, window), (
+                f"{count} misses committed in {window} cycles from cycle {done[i]}, "
+                f"bound {regulator_bound(burst, rate, window)}")
+    dut._log.info("mask and quota writes: %d misses in %d cycles, bound %d", len(done), cycles,
+                  regulator_bound(burst, rate, cycles))
+
+    # A PART_REGULATOR write of a larger BURST refills the bucket at once, which
+    # a single refill of RATE 1 could not give
+    await tb.run(8)
+    new_burst = 40
+    written = tb.cycle + 2
+    tb.part_wr_at[written] = (part, dict(row, burst=new_burst), True)
+    await tb.run(200)
+    after = [c for c in commits if written < c <= tb.cycle]
+    assert len(after) >= new_burst, f"{len(after)} misses within 200 cycles of a write of BURST {new_burst}"
+    assert len(after) <= regulator_bound(new_burst, rate, 200), f"{len(after)} misses after the write"

@@ -12,7 +12,7 @@ SOURCES = (["rtl/common/kn_pkg.sv"] + kn_sim.read_filelist("rtl/common.f")
            + kn_sim.read_filelist("rtl/ingress_data_checkers.f"))
 
 TESTS = ["test_unloaded_and_init", "test_pick_priority", "test_inval_bound", "test_fairness", "test_full_buffers",
-         "test_wdb_allocation", "test_maint_share", "test_regulator"]
+         "test_wdb_allocation", "test_maint_share", "test_regulator", "test_regulator_table_writes"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
