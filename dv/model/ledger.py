@@ -136,6 +136,25 @@ class PartitionLedger:
             if line in self.lines:
                 self._evict(line)
 
+    def tag_lost(self, slice_index, set_index, way):
+        """A way invalidated by an uncorrectable tag error; returns the line it held, or None.
+
+        The counters follow what the way really held, not its corrupt
+        codeword: a valid line leaves the occupancy of its own partition, and
+        its stash occupancy only if the line was stashed. A way that held no
+        line changes no counter.
+        """
+        entries = self.ways.get((slice_index, set_index))
+        line = entries[way] if entries else None
+        if line is not None:
+            self._evict(line)
+            self._rule("line lost to an uncorrectable tag")
+        return line
+
+    def way_of(self, line):
+        state = self.lines.get(line)
+        return None if state is None else state.way
+
     def partition_lines(self, partition):
         return [line for line, state in self.lines.items() if state.partition == partition]
 

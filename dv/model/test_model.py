@@ -1025,6 +1025,28 @@ def test_ledger_invalidation_returns_stash_occupancy():
     assert ledger.counters(1, PART_B)["stash_occupancy"] == 0
 
 
+def test_ledger_way_lost_to_a_tag_error_leaves_its_own_partition():
+    ledger, lines = stash_ledger()
+    stash(ledger, lines[1])
+    way = ledger.way_of(lines[1])
+    assert ledger.tag_lost(1, SMALL.set_of(lines[1] << 6), way) == lines[1]
+    assert ledger.counters(1, PART_B)["occupancy"] == 3
+    assert ledger.counters(1, PART_B)["stash_occupancy"] == 0
+    assert ledger.counters(1, PART_A) == {"occupancy": 0, "stash_occupancy": 0, "hits": 1, "misses": 0}
+    # The next miss of the set takes the freed way
+    assert ledger.read(CORE, lines[4], user(partition=PART_A)) is Outcome.ALLOCATED
+    assert ledger.way_of(lines[4]) == way
+
+
+def test_ledger_way_lost_without_a_line_changes_no_counter():
+    ledger, lines = stash_ledger()
+    ledger.invalidate([lines[0]])
+    before = [ledger.counters(1, part) for part in range(64)]
+    assert ledger.tag_lost(1, SMALL.set_of(lines[0] << 6), 0) is None
+    assert ledger.tag_lost(1, SMALL.set_of(lines[0] << 6), 15) is None
+    assert [ledger.counters(1, part) for part in range(64)] == before
+
+
 def test_ledger_refuses_a_victim_choice_by_rrpv():
     ledger = PartitionLedger(SMALL)
     lines = [addr >> 6 for addr in SMALL.lines_in_set(2, 3, 17)]
