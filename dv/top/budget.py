@@ -41,7 +41,10 @@ class PollBudget:
 
     def cycles_per_operation(self, slots, scrub_interval):
         scrub = math.ceil(16 / scrub_interval) if scrub_interval else 0
-        picks = max(1, slots - scrub)
+        # The walk and the scrubber take turns for the picks both want, so at
+        # SLOTS 1 the walk may get only every second one
+        least = min(1, slots / 2) if scrub else 1
+        picks = max(least, slots - scrub)
         _, stall = self._memory()
         return max(16 / picks, 1 / (1 - min(stall, 0.9)))
 
