@@ -64,7 +64,7 @@ Every wait for a maintenance command (STATUS.MAINT_BUSY) or a way power change (
 The budget is counted from the write that starts the work and is twice the time the rules allow:
 
 * A walk is one internal operation per way of the slice (``NUM_SETS`` x 16) for the partition and all scopes, at most MAINT_SIZE.LINES operations for a range, and ``NUM_SETS`` operations for each way that a WAY_POWER write changes.
-* A slice picks at most SLOTS internal operations in 16 cycles (INTERNAL_SHARE), and an enabled scrubber takes 16 / INTERVAL of them (at least 1), so each operation is given 16 / (SLOTS - scrub slots) cycles, or the time the memory takes for one write at its stall rate if that is longer.
+* A slice picks at most SLOTS internal operations in 16 cycles (INTERNAL_SHARE), and an enabled scrubber takes 16 / INTERVAL of them (at least 1), so each operation is given 16 / (SLOTS - scrub slots) cycles, or the time the memory takes for one write at its stall rate if that is longer. The walk keeps at least one pick in 16 cycles, and at SLOTS 1 one in 32, because it takes turns with the scrubber for the one slot.
 * The work then waits for its last memory writes, and lines with a fill or a write in flight wait for the memory first, so two memory round trips (the longest programmed latency plus jitter) are added, and 600 cycles for the longest time a test holds a memory channel.
 * A command started while a power change runs waits for the way being changed, so its budget gets one more way. The power change is held up by the command, so its budget grows by the command's budget, and a power change written during a command waits for the rest of the command's budget.
 * A lower INTERNAL_SHARE, or a scrubber turned on, while work runs stretches the rest of its budget by the same ratio.
@@ -109,6 +109,10 @@ A test that runs one stimulus per parameter set has the seed of each set written
      - the gaps between the two exclusive reads of the miss-then-hit case
    * - ``top_stash.toml``
      - the two partitions, stash quotas, lines and spacing of the stash test on another partition's lines
+   * - ``top_internal_share.toml``
+     - the scrubber intervals and INTERNAL_SHARE slots of the walks beside the scrubber, the range, the dirty lines of the clean of all lines, and the WAY_POWER masks and set of the power change
+   * - ``top_tag_lost_way.toml``
+     - slice, set, tags, partitions, flipped codeword bits and the tag write that takes the flip, for each case of a way lost to a double-bit tag error
    * - ``unit_common.toml``
      - parameter tables of the shared primitives and the seed of each random test by build name
    * - ``unit_csr.toml``
@@ -213,7 +217,7 @@ Partition accounting
 
 Stash occupancy follows the same ceiling against the stash quota, and it never exceeds occupancy. The ceiling holds whichever partition sent the stash, because a stash sets a line's stash bit only while the stash occupancy of the partition that owns the line after the stash is below that partition's stash quota. On a miss that allocates this is the stash's own partition. On a hit it is the partition recorded in the line, which keeps its partition and way, so a stash of partition A onto a line of partition B is checked against B's stash quota and raises B's stash occupancy. A stash hit on a line whose stash bit is already set changes no counter.
 
-Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to the model, which then gets every line request as the monitor reports it. The ledger applies the requests in that order, so the test keeps requests that can meet on a line or a quota apart in time or on one port. It allocates as section "Victims" of *Knighton-LLC interface* says, as long as that needs no RRIP state, and raises ``LedgerLimit`` when a miss would have to choose a victim among two or more valid candidates by their RRPVs, or when a request meets an exclusive monitor, a memory error or an uncorrectable error. For every slice and partition it then gives occupancy, stash occupancy, hits and misses.
+Where a test needs the counters exactly, it attaches a ``PartitionLedger`` to the model, which then gets every line request as the monitor reports it. The ledger applies the requests in that order, so the test keeps requests that can meet on a line or a quota apart in time or on one port. It allocates as section "Victims" of *Knighton-LLC interface* says, as long as that needs no RRIP state, and raises ``LedgerLimit`` when a miss would have to choose a victim among two or more valid candidates by their RRPVs, or when a request meets an exclusive monitor, a memory error or an uncorrectable error. For every slice and partition it then gives occupancy, stash occupancy, hits and misses. A test that loses a way to a double-bit tag error tells the ledger which way of which set went (``tag_lost``). The line that the way really held leaves the occupancy of its own partition, and its stash occupancy only if it was stashed, whatever the corrupt codeword says, and a way that held no line changes nothing.
 
 The random and all-feature tests follow the ledger under traffic with ``LedgerTraffic``. Partitions 6 to 9, which no other request of these tests carries, get way masks, capacity quotas and stash quotas drawn from their case table, and their requests go to ten sets of every slice that no other step of the test reaches, two lines per set. Core and I/O reads, core writes, I/O writes, stashes and 64-bit atomic adds, full and partial, with every hint and any of the four partitions, run from every port, up to four at a time. A stash of one partition therefore often lands on a line that another partition owns. Two requests in flight together never share a set, nor the counters of a partition in a slice (their own partition and every partition that owns a line of their set), so the order in which a slice applies them changes no counter, and each is applied to the ledger when its response arrives. With two lines per set a miss never chooses among valid candidates by RRPV. A miss that fetches keeps its line pending until the fill is written, a little after its response, and a pending way is no victim candidate. *Knighton-LLC interface* does not say how long that takes, so the next request to a set waits 64 cycles after the last response in it.
 
@@ -222,7 +226,7 @@ The entries of these partitions are rewritten under traffic. A request in flight
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 428 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 438 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -235,7 +239,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - run by
    * - reference model self-tests
      - ``dv/model``
-     - 149
+     - 151
      - no simulator
      - ``make test`` (CI)
    * - unit tests
@@ -245,7 +249,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 91
+     - 99
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -259,14 +263,14 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 417 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
+``make test`` runs ``pytest -m "not full" dv``, which is 427 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
 
 Sizes
 -----
 
 The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 request ports (1 core port), 2 slices and 256 sets per slice, and it is what CI runs (``make test`` and ``make coverage``). The full build has 10 request ports (8 core ports), 16 slices and 2,048 sets per slice. Tests marked ``full`` run on it with ``make test-full``, one at a time and outside CI, because its Verilator model alone takes longer to build than the CI budget allows. A full-size test runs the cocotb test of the layout test with the same name and keeps its results in ``build/<test>_full/``.
 
-``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 91 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
+``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 99 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
 
 .. list-table::
    :header-rows: 1
@@ -299,6 +303,9 @@ The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 r
    * - ``test_features.py``
      - ``test_exclusive_pairs``, ``test_exclusive_race``, ``test_atomics_every_operation``, ``test_atomics_racing_adds``, ``test_atomics_malformed``, ``test_atomics_and_exclusives_racing_range_flush``, ``test_stash_allocation_and_quota``, ``test_stash_to_pending_miss_with_secondaries``, ``test_partition_quota_and_counters``, ``test_quota_back_to_back``, ``test_quota_shrink_mask_move``, ``test_partition_mask_shrunk_under_traffic``, ``test_regulator_isolation``, ``test_partition_isolation``, ``test_partial_write_uncorrectable``, ``test_evicted_uncorrectable_granule``, ``test_uncorrectable_line_logged_address``, ``test_clean_uncorrectable_counted_once``, ``test_tag_double_pending``, ``test_tag_single_hit_way_during_fill``, ``test_ecc_scrubber_corrects``, ``test_clean_with_backpressure``, ``test_maint_invalidate_drops_dirty_lines``, ``test_maint_under_traffic``, ``test_maint_walk_internal_share``, ``test_power_down_under_traffic``, ``test_atomics_reserved_opcodes``, ``test_regulator_throttles_beside_hits``
      - none
+   * - ``test_internal_share.py``
+     - ``test_walks_beside_scrubber[scrub_interval1_slots1]``, ``test_walks_beside_scrubber[scrub_interval2_slots1]``, ``test_walks_beside_scrubber[scrub_interval1_slots4]``, ``test_walks_beside_scrubber[scrub_interval2_slots4]``
+     - none
    * - ``test_perf.py``
      - ``test_read_hits``, ``test_hit_mix_strobed``, ``test_full_line_write_stream``, ``test_miss_stream_clean``, ``test_miss_stream_clean_with_hits``, ``test_miss_stream_dirty``, ``test_hit_latency``, ``test_dirty_evictions_in_flight``, ``test_misses_in_flight``
      - ``test_read_hits_full``, ``test_hit_mix_strobed_full``, ``test_miss_stream_clean_full``, ``test_miss_stream_dirty_full``, ``test_hit_latency_full``
@@ -313,6 +320,9 @@ The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 r
      - ``test_smoke_every_port_every_slice_full``, ``test_first_cycle_after_reset_full``
    * - ``test_stash.py``
      - ``test_stash_hit_quota_of_line_partition``
+     - none
+   * - ``test_tag_lost_way.py``
+     - ``test_tag_lost_way[lost_invalid_way]``, ``test_tag_lost_way[lost_valid_line]``, ``test_tag_lost_way[lost_unstashed_line]``, ``test_tag_lost_way[lost_line_partition_bits]``
      - none
    * - ``test_walk_scope.py``
      - ``test_invalidate_range_walked_by_way``, ``test_invalidate_partition_beside_other_partition``
@@ -711,6 +721,10 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY; the flip is checked as applied (ECC_INJECT.ARM reads 0), one to four uncorrectable tag events with records of the right slice, set and way 0, IRQ_STATUS.UNCORR set, no other counter moved, and the line reads back with the merged writes
      - passed
+   * - ``test_tag_lost_way[lost_invalid_way]``, ``[lost_valid_line]``, ``[lost_unstashed_line]``, ``[lost_line_partition_bits]``
+     - layout
+     - two clean lines of one set sit in ways 0 and 1, and a double-bit flip goes into the next tag write of way 0: the valid bit and bit 30 into the invalid entry that a clean-and-invalidate by range of the line of partition 3 writes, beside a line of partition 4 (slice 1); the valid bit and bit 31 into a write hit of one of two lines of partition 5 (slice 1); the stash bit and bit 33 into a write hit of an unstashed line of partition 6 (slice 1); partition bit 1 (codeword bit 4) and bit 40 into a write hit of a line of partition 1 (slice 0). The read of the other line gets SLVERR, one TAG_UNCORR event is counted with one record of the slice, set and way 0, and IRQ_STATUS.UNCORR is set. MON_OCCUPANCY and MON_STASH_OCCUPANCY of all 64 partitions and MON_HITS and MON_MISSES of the cases' partitions in both slices are compared with the ledger, which drops the line that way 0 really held, before the flip, after the read, after both lines are read again and after a clean-and-invalidate of all lines, when every occupancy must read 0
+     - fails on the current RTL: at the read that finds the error ``kn_tagpipe_chk`` stops the run with ``a_occupancy_matches_tags`` in the first, second and fourth case and with ``a_stash_occupancy_matches_tags`` in the third
    * - ``test_tag_single_hit_way_during_fill``
      - layout
      - a single-bit tag flip on the hit way while a fill targets the same set, reads of the line, ERR_CNT_TAG_CORR at least 1
@@ -739,6 +753,10 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - WAY_POWER 0x00FF, 0x000F and 0xFFFF during random traffic, POWER_DONE after each
      - passed
+   * - ``test_walks_beside_scrubber[scrub_interval1_slots1]``, ``[scrub_interval2_slots1]``, ``[scrub_interval1_slots4]``, ``[scrub_interval2_slots4]``
+     - layout
+     - the scrubber at INTERVAL 1 or 2 with INTERNAL_SHARE 1 or 4, so that it wants every pick slot, while a clean of four dirty lines of one 4-line range runs, then a clean of all lines (at INTERVAL 1 and SLOTS 4 only, because at SLOTS 1 it takes 131,072 cycles), then WAY_POWER 0xFF7F with a dirty line in way 7 of one set of each slice and WAY_POWER 0xFFFF. A walk and the scrubber take turns for the pick slots (*Knighton-LLC interface*, "Scrubber and internal share"), so each step must end within 1.25 x (operations + 1) x 32 / SLOTS cycles plus two memory write latencies, 128 cycles and one STATUS poll interval (4 or 32 cycles), with 4 operations for the range, 4,096 for all lines and 256 for a way. Memory must hold the model's data of the range, of every line after the clean of all lines, and of the lines flushed from way 7. With the scrubber at INTERVAL 1,024 instead, the same steps end within these bounds on the current RTL (clean of the range 44 and 56 cycles against 222 and 372, clean of all lines 16,458 against 41,170, power-down 1,056 and 4,184 against 2,770 and 10,480)
+     - fails on the current RTL at every point: STATUS.MAINT_BUSY is still 1 when the clean of the range passes its bound (222 cycles at SLOTS 4, 372 at SLOTS 1)
    * - ``test_atomics_reserved_opcodes``
      - layout
      - every reserved opcode (11 to 15) with AWSIZE 2 and 3, each SLVERR with BUSER 0
