@@ -49,6 +49,31 @@ module kn_csr_chk
     end
   end
 
+  // Cycles an access phase has waited after initialization, leaving out those
+  // with a status request out. The longest other wait is the withdrawal of an
+  // armed injection. An access held over initialization decodes a cycle late
+  // but never meets an armed flip, because ARM is cleared by reset.
+  localparam int unsigned AnswerBound = kn_csr_pkg::KN_INJECT_WITHDRAW_CYCLES;
+  localparam int unsigned AnswerW = $clog2(AnswerBound + 2);
+
+  logic access_waiting;
+  logic access_counted;
+  logic [AnswerW-1:0] access_wait_q;
+
+  assign access_waiting = apb_psel_i && apb_penable_i && !apb_pready_o;
+  assign access_counted = init_done && !stat_busy_q && (csr_slice_stat_req_o == '0) &&
+      (access_wait_q != '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_wait_q <= '0;
+    end else if (!access_waiting) begin
+      access_wait_q <= '0;
+    end else if (access_counted) begin
+      access_wait_q <= access_wait_q + 1'b1;
+    end
+  end
+
   // APB4 master rules
   a_setup_then_access :
   assert property (@(posedge clk_i) disable iff (check_off) apb_psel_i && !apb_penable_i |=>
@@ -90,6 +115,10 @@ module kn_csr_chk
   a_held_until_init :
   assert property (@(posedge clk_i) disable iff (check_off) apb_pready_o |-> init_done)
   else $error("access completed before initialization");
+
+  a_access_answered :
+  assert property (@(posedge clk_i) disable iff (check_off) access_wait_q <= AnswerW'(AnswerBound))
+  else $error("access phase not answered after initialization");
 
   a_broadcast_with_pready :
   assert property (@(posedge clk_i) disable iff (check_off) csr_slice_part_wr_o |-> apb_pready_o)

@@ -19,7 +19,11 @@ module kn_csr
 
     // APB4
     input  logic        apb_psel_i,
+    // An access is taken on PSEL and answered from a state of our own, so
+    // PENABLE is read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        apb_penable_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic [15:0] apb_paddr_i,
     input  logic        apb_pwrite_i,
     input  logic [31:0] apb_pwdata_i,
@@ -95,7 +99,6 @@ module kn_csr
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .apb_psel_i           (apb_psel_i),
-      .apb_penable_i        (apb_penable_i),
       .apb_paddr_i          (apb_paddr_i),
       .apb_pwrite_i         (apb_pwrite_i),
       .apb_pwdata_i         (apb_pwdata_i),

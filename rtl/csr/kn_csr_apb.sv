@@ -1,11 +1,12 @@
 // APB4 access decode and sequencing of the register block.
 //
 // Every access is decoded once, in its setup cycle or, while the slices are
-// still initializing, in the first cycle after they are done. Plain registers
-// answer with no wait state from response flops. A partition-table write takes
-// one wait state for its read-merge-write, a monitor read waits for the slice,
-// and a write to ECC_INJECT while a flip is armed waits while the armed
-// request is withdrawn from the slices.
+// still initializing, in the first cycle after they are done. An access whose
+// setup phase came while we were still in reset is decoded in its access
+// phase. Plain registers answer with no wait state from response flops. A
+// partition-table write takes one wait state for its read-merge-write, a
+// monitor read waits for the slice, and a write to ECC_INJECT while a flip is
+// armed waits while the armed request is withdrawn from the slices.
 module kn_csr_apb
   import kn_pkg::*;
   import kn_csr_pkg::*;
@@ -18,7 +19,6 @@ module kn_csr_apb
 
     // APB4
     input  logic        apb_psel_i,
-    input  logic        apb_penable_i,
     input  logic [15:0] apb_paddr_i,
     input  logic        apb_pwrite_i,
     input  logic [31:0] apb_pwdata_i,
@@ -67,7 +67,6 @@ module kn_csr_apb
 
   typedef enum logic [2:0] {
     APB_IDLE,
-    APB_INIT_WAIT,
     APB_PART_WRITE,
     APB_STAT_WAIT,
     APB_INJECT_WAIT,
@@ -78,7 +77,6 @@ module kn_csr_apb
 
   // Access decode
   apb_state_e apb_state_q;
-  logic apb_setup;
   logic eval;
   kn_csr_reg_e reg_sel;
   kn_stat_kind_e mon_kind;
@@ -134,9 +132,10 @@ module kn_csr_apb
   // ---------------------------------------------------------------------
   // Address decode
 
-  assign apb_setup = apb_psel_i && !apb_penable_i;
-  assign eval = init_done_q && (((apb_state_q == APB_IDLE) && apb_setup) ||
-                                 (apb_state_q == APB_INIT_WAIT));
+  // Taken on PSEL alone, so an access held over initialization waits in IDLE.
+  // PENABLE is already high in IDLE only for an access whose setup phase came
+  // while the reset synchronizer still held us in reset.
+  assign eval = init_done_q && (apb_state_q == APB_IDLE) && apb_psel_i;
 
   assign part_field = apb_paddr_i[3:2];
 
@@ -333,7 +332,7 @@ module kn_csr_apb
       withdraw_count_q <= '0;
     end else begin
       unique case (apb_state_q)
-        APB_IDLE, APB_INIT_WAIT: begin
+        APB_IDLE: begin
           if (eval) begin
             if (part_write) begin
               apb_state_q <= APB_PART_WRITE;
@@ -348,8 +347,6 @@ module kn_csr_apb
               apb_pslverr_q <= access_err;
               rsp_part_q <= part_read;
             end
-          end else if (apb_setup) begin
-            apb_state_q <= APB_INIT_WAIT;
           end
         end
         APB_PART_WRITE: begin
