@@ -181,6 +181,62 @@ async def held_until_init(dut):
         assert env.slices.cycle - start <= 3
 
 
+async def access_at_release(env, edge, addr, write=False, data=0):
+    """One access with its setup phase at the given rising edge after the
+    release of the top-level reset. Returns PRDATA and PSLVERR."""
+    dut = env.dut
+    await env.top_reset()
+    for _ in range(edge - 1):
+        await FallingEdge(dut.clk_i)
+    dut.apb_paddr_i.value = addr
+    dut.apb_pwrite_i.value = int(write)
+    dut.apb_pwdata_i.value = data
+    dut.apb_pstrb_i.value = 0xF if write else 0
+    dut.apb_penable_i.value = 0
+    dut.apb_psel_i.value = 1
+    await FallingEdge(dut.clk_i)
+    dut.apb_penable_i.value = 1
+
+    init_end = max(env.slices.init_at)
+    while True:
+        await FallingEdge(dut.clk_i)
+        if get(dut.apb_pready_o):
+            break
+        assert env.slices.cycle <= init_end + 4 + 3, f"setup at edge {edge}: access never answered"
+    assert env.slices.cycle > init_end, f"setup at edge {edge}: PREADY before init end"
+    result = get(dut.apb_prdata_o), get(dut.apb_pslverr_o)
+    await RisingEdge(dut.clk_i)
+
+    # Idle levels, since the APB master drives PWRITE only for a write
+    dut.apb_psel_i.value = 0
+    dut.apb_penable_i.value = 0
+    dut.apb_pwrite_i.value = 0
+    dut.apb_pwdata_i.value = 0
+    dut.apb_pstrb_i.value = 0
+    dut.apb_paddr_i.value = 0
+    return result
+
+
+@cocotb.test()
+async def access_at_reset_release(dut):
+    env = Env(dut, SEEDS["access_at_reset_release"])
+    await env.start()
+
+    # The block leaves reset only after the second edge, so the setup phases at
+    # the first two edges fall while it is still in reset
+    for edge in [1, 2, 3]:
+        rdata, slverr = await access_at_release(env, edge, off("ID"))
+        assert rdata == 0x4B4E4C43, f"setup at edge {edge}: ID read {rdata:#x}"
+        assert not slverr, f"setup at edge {edge}: PSLVERR"
+
+    for edge in [1, 2, 3]:
+        value = 0x5A5A_0000 | edge
+        _, slverr = await access_at_release(env, edge, off("MAINT_SIZE"), write=True, data=value)
+        assert not slverr, f"setup at edge {edge}: PSLVERR on write"
+        got = await env.read(off("MAINT_SIZE"))
+        assert got == value, f"setup at edge {edge}: MAINT_SIZE read {got:#x} after writing {value:#x}"
+
+
 @cocotb.test()
 async def slave_errors(dut):
     env = Env(dut, SEEDS["slave_errors"])

@@ -4,6 +4,7 @@ import os
 import random
 from collections import deque
 
+from cocotb import start_soon
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
@@ -231,6 +232,7 @@ class Env:
         )
         self.apb = ApbMaster(bus, dut.clk_i, timeout_max=20000)
         self.apb.return_int = True
+        self.slice_task = None
 
     async def start(self, wait_init=True):
         dut = self.dut
@@ -241,11 +243,35 @@ class Env:
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 1
-        from cocotb import start_soon
-
-        start_soon(self.slices.run())
+        self.slice_task = start_soon(self.slices.run())
         if wait_init:
             await self.cycles(max(self.slices.init_at) + 4)
+
+    async def top_reset(self):
+        """Reset again as kn_top resets the register block, with fresh slices.
+
+        Returns at the falling edge where the top-level reset is released. The
+        block's own rst_ni follows 1 ns after the second rising edge after
+        that, as kn_reset_sync releases it, and the slices start there too.
+        """
+        dut = self.dut
+        if self.slice_task is not None:
+            self.slice_task.cancel()
+            self.slice_task = None
+        self.slices = SliceModel(dut, self.rng)
+        self.slices.idle()
+        dut.rst_ni.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        start_soon(self.synchronized_release())
+
+    async def synchronized_release(self):
+        for _ in range(2):
+            await RisingEdge(self.dut.clk_i)
+        await Timer(1, unit="ns")
+        self.dut.rst_ni.value = 1
+        self.slice_task = start_soon(self.slices.run())
 
     async def cycles(self, n):
         for _ in range(n):

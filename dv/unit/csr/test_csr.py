@@ -18,6 +18,7 @@ CONFIGS = [(c["name"], c["ports"], c["core_ports"], c["slices"], c["sets"])
 TESTS = [
     "reset_values_and_access",
     "held_until_init",
+    "access_at_reset_release",
     "slave_errors",
     "partition_broadcast",
     "injection",
