@@ -355,7 +355,7 @@ The error log takes slice events in batches. The slices requesting when a batch 
 Reset and initialization
 ========================
 
-Control state is reset asynchronously and nothing relies on initial values. After reset each slice writes every tag entry invalid, one set per cycle in all sixteen way RAMs at once (2,048 cycles at the full size, 256 at the layout size), and writes all 64 entries of its partition table copy with the reset values. The partition table is a RAM with no reset, so without this step a slice would start with undefined masks and quotas. The slice returns no request-network credits until both are done, and ``kn_dist`` opens its ready signals one cycle after every slice reports done, so no port accepts a transfer that the logic behind it cannot take. ``kn_csr`` holds APB accesses over the same interval.
+Control state is reset asynchronously and nothing relies on initial values. After reset each slice writes every tag entry invalid, one set per cycle in all sixteen way RAMs at once (2,048 cycles at the full size, 256 at the layout size), and writes all 64 entries of its partition table copy with the reset values. The partition table is a RAM with no reset, so without this step a slice would start with undefined masks and quotas. The slice returns no request-network credits until both are done, and ``kn_dist`` opens its ready signals one cycle after every slice reports done, so no port accepts a transfer that the logic behind it cannot take. ``kn_csr`` holds APB accesses over the same interval. It takes an access on ``PSEL`` alone, so an access whose setup phase came while the synchronizer still held its reset is decoded in the access phase and held in the same way.
 
 Budgets
 =======

@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and fixed.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Cases 9 and 10 were found later by directed tests and fixed.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +237,12 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - A clean keeps the victim flag, which gives its records the line of the memory write, but the bank issue gives it no victim phase, because its own read already takes the line to the write-back buffer.
      - fixed
      - ``test_clean_uncorrectable_counted_once``, which failed before the fix with two events and two records and passes with it. Both records named the line correctly before the fix too (``test_uncorrectable_line_logged_address``).
+   * - 10
+     - ``rst_ni`` is released between two rising edges, and the APB master starts a read of ID with its setup phase at the first or second edge after the release. The register block is still held in reset by the reset synchronizer when the setup phase is sampled, and its state machine noticed an access only by its setup phase. It never answered the access phase that followed, and the bus hung until the next reset. A write started the same way hung too.
+     - hang
+     - The register block takes an access in its idle state on ``PSEL`` alone, so an access whose setup phase fell in reset is held over initialization like any other and decoded in its access phase. The request ports and the memory ports need no change, because their readies stay low in reset and until initialization is done (request ports) or until the cycle after reset (memory R and B), and AXI holds VALID until READY.
+     - fixed
+     - ``test_csr[access_at_reset_release-layout]`` and ``test_csr[access_at_reset_release-full]`` (a read of ID and a write of MAINT_SIZE with the setup phase at the first, second and third edge after the release, each from its own reset), which failed before the fix with no ``PREADY``; ``kn_csr_chk.a_access_answered``
 
 Review of the pipelined data path and the table changes
 =======================================================

@@ -827,7 +827,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the ``make coverage`` run named under Status, 175 of the 176 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_mshr_mem[test_fill_errors_round_robin]`` came after that run and passed on its own.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. In the ``make coverage`` run named under Status, 175 of the 176 unit tests passed and ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_mshr_mem[test_fill_errors_round_robin]`` and both cases of ``test_csr[access_at_reset_release]`` came after that run and passed on their own.
 
 .. list-table::
    :header-rows: 1
@@ -876,6 +876,10 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_csr[held_until_init-layout]``, ``[held_until_init-full]``
      - layout, full
      - an APB access in the first cycle after reset is held until every slice has initialized and answered right after, later accesses without wait states
+     - passed (2)
+   * - ``test_csr[access_at_reset_release-layout]``, ``[access_at_reset_release-full]``
+     - layout, full
+     - with the block's reset released at the second edge after the top-level reset, as the reset synchronizer releases it, a read of ID and a write of MAINT_SIZE with the setup phase at the first, second and third edge after the release, each from its own reset, are held over initialization and complete with the values of the register table (the write read back)
      - passed (2)
    * - ``test_csr[slave_errors-layout]``, ``[slave_errors-full]``
      - layout, full
