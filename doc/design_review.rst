@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Cases 9 and 10 were found later by directed tests and fixed.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Cases 9 to 11 were found later by directed tests and fixed.
 
 .. list-table::
    :header-rows: 1
@@ -243,6 +243,12 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - The broadcast carries a flag that marks a PART_REGULATOR write, and ingress writes the regulator only for a flagged broadcast. ``kn_repl`` still takes every broadcast, and the table row is unchanged.
      - fixed
      - ``test_ingress[test_regulator_table_writes]``, which failed before the fix (22 misses in a window of 106 cycles against a bound of 21); ``test_csr[partition_broadcast-layout]`` and ``[partition_broadcast-full]`` for the flag; ``kn_ingress_chk.a_balance_rises_on_refill_or_write``
+   * - 11
+     - ``rst_ni`` is released between two rising edges, and the APB master starts a read of ID with its setup phase at the first or second edge after the release. The register block is still held in reset by the reset synchronizer when the setup phase is sampled, and its state machine noticed an access only by its setup phase. It never answered the access phase that followed, and the bus hung until the next reset. A write started the same way hung too.
+     - hang
+     - The register block takes an access in its idle state on ``PSEL`` alone, so an access whose setup phase fell in reset is held over initialization like any other and decoded in its access phase. The request ports and the memory ports need no change, because their readies stay low in reset and until initialization is done (request ports) or until the cycle after reset (memory R and B), and AXI holds VALID until READY.
+     - fixed
+     - ``test_csr[access_at_reset_release-layout]`` and ``test_csr[access_at_reset_release-full]`` (a read of ID and a write of MAINT_SIZE with the setup phase at the first, second and third edge after the release, each from its own reset), which failed before the fix with no ``PREADY``; ``kn_csr_chk.a_access_answered``
 
 Review of the pipelined data path and the table changes
 =======================================================

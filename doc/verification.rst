@@ -799,6 +799,10 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - layout, full
      - an APB access in the first cycle after reset is held until every slice has initialized and answered right after, later accesses without wait states
      - passed (2)
+   * - ``test_csr[access_at_reset_release-layout]``, ``[access_at_reset_release-full]``
+     - layout, full
+     - with the block's reset released at the second edge after the top-level reset, as the reset synchronizer releases it, a read of ID and a write of MAINT_SIZE with the setup phase at the first, second and third edge after the release, each from its own reset, are held over initialization and complete with the values of the register table (the write read back)
+     - passed (2)
    * - ``test_csr[slave_errors-layout]``, ``[slave_errors-full]``
      - layout, full
      - PSLVERR and no effect for unmapped and unaligned addresses, partial strobes, illegal SCRUB_CTRL, INTERNAL_SHARE, MON_SELECT, ECC_INJECT, MAINT_CMD, range past 2^48, a command or WAY_POWER write while busy, illegal quota and regulator values
