@@ -14,5 +14,6 @@ bind kn_maint kn_maint_chk u_kn_maint_chk (
     .maint_tagpipe_way_init_o  (maint_tagpipe_way_init_o),
     .maint_csr_way_power_o     (maint_csr_way_power_o),
     .drain_done                (drain_done),
-    .walk_complete             (walk_complete)
+    .walk_complete             (walk_complete),
+    .walker_want               (walker_want)
 );

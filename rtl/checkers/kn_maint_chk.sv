@@ -1,5 +1,5 @@
-// Bound checker of the maintenance unit: operation accounting, completion
-// and way power order.
+// Bound checker of the maintenance unit: operation accounting, completion,
+// way power order and the walker's turns against the scrubber.
 module kn_maint_chk
   import kn_pkg::*;
 (
@@ -17,7 +17,8 @@ module kn_maint_chk
     input logic        [KN_WAYS-1:0] maint_tagpipe_way_init_o,
     input logic        [KN_WAYS-1:0] maint_csr_way_power_o,
     input logic                      drain_done,
-    input logic                      walk_complete
+    input logic                      walk_complete,
+    input logic                      walker_want
 );
 
   `include "kn_chk_prologue.svh"
@@ -36,6 +37,26 @@ module kn_maint_chk
       end
       if (tagpipe_maint_commit_i) begin
         committed_q <= committed_q + 1'b1;
+      end
+    end
+  end
+
+  // Loads of the output register with a walk operation ready, and whether
+  // the walk lost the last one to a scrub step
+  logic contest_q;
+  logic passed_q;
+  logic walker_passed;
+
+  assign walker_passed = contest_q && (maint_ingress_op_o.op == KN_OP_SCRUB);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      contest_q <= 1'b0;
+      passed_q  <= 1'b0;
+    end else begin
+      contest_q <= walker_want && (!maint_ingress_valid_o || ingress_maint_ready_i);
+      if (contest_q) begin
+        passed_q <= walker_passed;
       end
     end
   end
@@ -64,6 +85,10 @@ module kn_maint_chk
   assert property (@(posedge clk_i) disable iff (check_off) drain_done |->
       (committed_q == issued_q))
   else $error("tracking snapshot taken with operations outstanding");
+
+  a_walker_not_passed_twice :
+  assert property (@(posedge clk_i) disable iff (check_off) walker_passed |-> !passed_q)
+  else $error("walk operation passed over by the scrubber twice in a row");
 
   a_done_after_snapshot :
   assert property (@(posedge clk_i) disable iff (check_off) $rose(

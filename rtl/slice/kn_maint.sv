@@ -6,7 +6,8 @@
 // lines, the one that hashes to this slice), everything else by set and way.
 // When every issued operation has committed we snapshot the write-tracking
 // vector and finish once those writes have their B. The scrubber shares the
-// output register and is held off while a walk drains.
+// output register, taking turns with the walker when both have an operation,
+// and is held off while a walk drains.
 module kn_maint
   import kn_pkg::*;
 #(
@@ -107,6 +108,8 @@ module kn_maint
   // Walker step
   logic walker_active;
   logic walker_emit;
+  logic walker_want;
+  logic walker_first;
   logic walker_step;
   logic walker_last;
   kn_pipe_op_t walker_op;
@@ -116,6 +119,8 @@ module kn_maint
   kn_pipe_op_t out_op_q;
   logic out_free;
   logic out_accept;
+  logic out_load;
+  logic walker_turn_q;
   logic [OutstandingW-1:0] outstanding_q;
   logic [KN_MTRK_DEPTH-1:0] snapshot_q;
   logic [KN_MTRK_DEPTH-1:0] snapshot_left;
@@ -128,6 +133,7 @@ module kn_maint
   logic [KN_WAY_W-1:0] scrub_way_q;
   logic scrub_due;
   logic scrub_allowed;
+  logic scrub_want;
   logic scrub_take;
   logic [SetW-1:0] scrub_eff_set;
   logic [KN_WAY_W-1:0] scrub_eff_way;
@@ -204,14 +210,20 @@ module kn_maint
     end
   end
 
-  assign walker_step = walker_active && (!walker_emit || (out_free && !scrub_take));
+  assign walker_want = walker_active && walker_emit;
+  assign walker_first = walker_turn_q || !scrub_want;
+  assign walker_step = walker_active && (!walker_emit || (out_free && walker_first));
 
   // ---------------------------------------------------------------------
   // Scrubber
 
   assign scrub_due = csr_slice_cfg_i.scrub_en && (scrub_count_q >= csr_slice_cfg_i.scrub_interval);
   assign scrub_allowed = (state_q != ST_DRAIN) && (powered_q != '0);
-  assign scrub_take = scrub_due && scrub_allowed && out_free;
+  assign scrub_want = scrub_due && scrub_allowed;
+
+  // Walk and scrub take turns when both have an operation. A step that is
+  // due whenever ingress frees the register would otherwise shut a walk out
+  assign scrub_take = scrub_want && out_free && !(walker_want && walker_turn_q);
 
   // First powered way at or after the pointer
   always_comb begin
@@ -260,18 +272,28 @@ module kn_maint
 
   assign out_free   = !out_valid_q || ingress_maint_ready_i;
   assign out_accept = out_valid_q && ingress_maint_ready_i;
+  assign out_load   = out_free && (scrub_take || walker_want);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_op_q <= '0;
     end else if (out_free) begin
-      out_valid_q <= scrub_take || (walker_active && walker_emit);
+      out_valid_q <= scrub_take || walker_want;
       if (scrub_take) begin
         out_op_q <= scrub_op;
-      end else if (walker_active && walker_emit) begin
+      end else if (walker_want) begin
         out_op_q <= walker_op;
       end
+    end
+  end
+
+  // Turn of the walker: set by a scrub step, cleared by a walk operation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walker_turn_q <= 1'b0;
+    end else if (out_load) begin
+      walker_turn_q <= scrub_take;
     end
   end
 
