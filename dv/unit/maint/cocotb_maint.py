@@ -1,5 +1,6 @@
 """kn_maint against Python models of ingress, the tag pipe and write tracking."""
 
+import math
 import os
 import random
 
@@ -72,6 +73,11 @@ class Model:
         self.cfg = {"scrub_en": 0, "scrub_interval": 1024, "maint_share": 4, "way_power": 0xFFFF}
         self.start_pulse = False
         self.history = []
+        # Ingress share: at most share_slots accepts in any 16 cycles, and with
+        # share_even at most one in every 16 / share_slots cycles
+        self.share_slots = None
+        self.share_even = False
+        self.share_picks = []
 
     def idle(self):
         dut = self.dut
@@ -84,6 +90,13 @@ class Model:
         dut.tagpipe_maint_replay_i.value = 0
         dut.tagpipe_maint_way_init_done_i.value = 0
         dut.mem_maint_trk_busy_i.value = 0
+
+    def share_open(self, cycle):
+        recent = [c for c in self.share_picks[-16:] if c > cycle - 16]
+        if len(recent) >= self.share_slots:
+            return False
+        spacing = 16 // self.share_slots if self.share_even else 1
+        return not recent or cycle - recent[-1] >= spacing
 
     def set_cfg(self, **kwargs):
         self.cfg.update(kwargs)
@@ -114,11 +127,15 @@ class Model:
             self.start_pulse = False
 
             # Ingress handshake of this cycle
-            ready = self.rng.random() < self.ready_rate
+            if self.share_slots is None:
+                ready = self.rng.random() < self.ready_rate
+            else:
+                ready = self.share_open(c)
             dut.ingress_maint_ready_i.value = int(ready)
             if ready and get(dut.maint_ingress_valid_o):
                 op = unpack(get(dut.maint_ingress_op_o), PIPE_OP)
                 self.accepted.append((c, op))
+                self.share_picks.append(c)
                 index = len(self.accepted) - 1
                 if self.rng.random() < self.replay_rate:
                     replay = self.free_commit_cycle(c + 4)
@@ -385,3 +402,84 @@ async def scrub_cadence(dut):
 async def wait_cycles(dut, n):
     for _ in range(n):
         await RisingEdge(dut.clk_i)
+
+
+async def wait_bounded(model, what, bound, finished):
+    """Waits until finished() holds and fails once bound cycles have passed."""
+    start = model.cycle
+    while not finished():
+        assert model.cycle - start <= bound, f"{what} not finished within its bound of {bound} cycles"
+        await RisingEdge(model.dut.clk_i)
+    model.dut._log.info(f"{what}: {model.cycle - start} cycles, bound {bound}")
+
+
+def check_turns(model, first, set_way):
+    """Walk and scrub alternate over the picks from a walk's first to its last operation."""
+    kinds = [op["op"] == OP_SCRUB for _, op in model.accepted[first:]]
+    walk = [i for i, scrub in enumerate(kinds) if not scrub]
+    kinds = kinds[walk[0] : walk[-1] + 1]
+    for a, b in zip(kinds, kinds[1:]):
+        # The interval is shorter than the spacing of evenly spread picks, so a
+        # step is due at every pick and the walk never gets two in a row
+        assert a or b or not model.share_even, "two walk operations in a row while a scrub step was due"
+        # A walk by set and way has an operation ready at every pick
+        assert not (a and b and set_way), "scrub step picked twice in a row while a walk operation was ready"
+
+
+@cocotb.test()
+async def walks_beside_scrubber(dut):
+    case = kn_cases.load("unit_maint")["scrub_share"][os.environ["KN_SCRUB_CASE"]]
+    slots = case["slots"]
+    model = await setup(dut, seed=SEEDS["walks_beside_scrubber"])
+    model.replay_rate = 0.0
+    model.share_slots = slots
+    model.share_even = case["even"]
+    model.set_cfg(scrub_en=1, scrub_interval=case["interval"], maint_share=slots)
+    await wait_cycles(dut, 100)
+
+    # Walk and scrub take turns, so a walk of n operations is done after at
+    # most 2n + 1 picks (a step may wait in the register when it starts). A
+    # range walk steps over the lines of other slices one per cycle, and each
+    # such cycle may let one more step in. Ingress gives SLOTS picks in every
+    # 16 cycles, and one more window covers the window in flight. The last
+    # operation commits 4 cycles after its pick and the writes it causes are
+    # tracked for at most 150 cycles, so 200 cycles cover that and the start
+    # and completion of the command.
+    def bound(ops, skipped=0):
+        return 16 * (math.ceil((2 * ops + 1 + skipped) / slots) + 1) + skipped + 200
+
+    async def command(what, mop, scope, base=0, lines=0, ops=0, skipped=0):
+        first = len(model.accepted)
+        model.start(mop, scope, base=base, lines=lines)
+        count = len(model.done_rises) + 1
+        await wait_bounded(model, what, bound(ops, skipped), lambda: len(model.done_rises) >= count)
+        await RisingEdge(dut.clk_i)
+        model.check_completion(first, model.done_rises[-1])
+        assert all(model.accepted[i][1]["op"] == OP_SCRUB for i in model.commit_at), "walk operation outstanding"
+        return first, [op for _, op in model.accepted[first:] if op["op"] != OP_SCRUB]
+
+    # Clean of a small range
+    base = model.rng.getrandbits(LINE_W - 8)
+    expected = [line for line in range(base, base + 16) if slice_hash(line) == SLICE_IDX]
+    first, ops = await command("range clean", 0, SCOPE_RANGE, base=base, lines=16, ops=len(expected), skipped=16)
+    assert [op["line"] for op in ops] == expected
+    check_turns(model, first, set_way=False)
+
+    # Clean of all lines
+    first, ops = await command("clean of all lines", 0, SCOPE_ALL, ops=LINES_PER_SLICE)
+    assert [(op["line"], op["way"]) for op in ops] == expected_set_way(0xFFFF)
+    check_turns(model, first, set_way=True)
+
+    # Way power-down: one flush operation per set
+    way = 5
+    mask = 0xFFFF & ~(1 << way)
+    first = len(model.accepted)
+    model.set_cfg(way_power=mask)
+    await wait_bounded(model, "way power-down", bound(NUM_SETS), lambda: get(dut.maint_csr_way_power_o) == mask)
+    ops = [op for _, op in model.accepted[first:] if op["op"] != OP_SCRUB]
+    assert [(op["line"], op["way"]) for op in ops] == [(s, way) for s in range(NUM_SETS)]
+    check_turns(model, first, set_way=True)
+
+    # Power-up takes no pick: the tag rewrite and a few cycles to start and end
+    model.set_cfg(way_power=0xFFFF)
+    await wait_bounded(model, "way power-up", model.init_delay + 16, lambda: get(dut.maint_csr_way_power_o) == 0xFFFF)

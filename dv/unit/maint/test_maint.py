@@ -32,3 +32,26 @@ def test_maint(config, testcase):
         testcase=testcase,
         extra_env={"KN_NUM_SLICES": str(slices), "KN_NUM_SETS": str(sets), "KN_SLICE_IDX": str(slice_idx)},
     )
+
+
+SCRUB_SHARE = list(kn_cases.load("unit_maint")["scrub_share"])
+
+
+@pytest.mark.parametrize("config", CONFIGS, ids=[c[0] for c in CONFIGS])
+@pytest.mark.parametrize("case", SCRUB_SHARE)
+def test_maint_scrub_share(config, case):
+    name, slices, sets, slice_idx = config
+    kn_sim.run(
+        "kn_maint",
+        SOURCES,
+        "cocotb_maint",
+        name=f"maint_{name}",
+        parameters={"NUM_SLICES": slices, "NUM_SETS": sets},
+        testcase="walks_beside_scrubber",
+        extra_env={
+            "KN_NUM_SLICES": str(slices),
+            "KN_NUM_SETS": str(sets),
+            "KN_SLICE_IDX": str(slice_idx),
+            "KN_SCRUB_CASE": case,
+        },
+    )
