@@ -328,10 +328,14 @@ Scrubber
 
 The scrubber in ``kn_maint`` walks the set and way pointer at the programmed interval, skipping pending and powered-down ways. The interval is counted from when a step is presented to ingress. A step is a tag-pipeline operation that checks the set's tags and then reads the data row of its way. It corrects single-bit errors through an ECC-correction RMW and reports everything it finds.
 
+The scrubber and the walker share the one output register of ``kn_maint`` toward ingress. When both have an operation as the register frees, a turn flag gives the register to the walker if the scrubber loaded the last operation, and to the scrubber otherwise, so each gets at least every second internal operation of ``kn_maint``. A fixed priority for the scrubber does not work here. With INTERVAL at most 16 / SLOTS a step is due every time ingress frees the register, and a walk or a power-down flush would never get an operation out. Ingress then picks between ``kn_maint`` and the ECC-correction requests round-robin, so a walk keeps at least one internal pick in four even when both other sources always wait. The checker asserts that a walk operation is never passed over twice in a row.
+
+The other orders among internal sources cannot starve anyone. A command and a power change run as whole jobs, and each waits for at most the job that is running. The rewrite at power-up takes no pick slot. Replays and fill-error invalidations come only from operations picked earlier, so their priority in ingress delays the group but never holds it for good.
+
 Way power-down
 --------------
 
-A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. During the flush the way only leaves the allocation mask, so its lines still hit. The tag pipe counts the way as off from the cycle its tag RAM is deselected, after the flush and its B responses, until one cycle after its rewrite walk has written the last set, and a lookup blanks an off way and reports no error for it. This covers the cycles between the RAMs coming back and the walk starting, in which a lookup would otherwise read the lost contents and report them as tag errors. The extra cycle covers a lookup that reads the last set while the walk writes it, because the tag RAM then returns the old contents. These steps are internal operations and share the pick slots with maintenance and scrub.
+A power-down first removes the way from every allocation in every slice, then cleans and invalidates it set by set, waits for the resulting B responses, and finally deselects its RAMs. A power-up rewrites the way's tags invalid before the way is used again. During the flush the way only leaves the allocation mask, so its lines still hit. The tag pipe counts the way as off from the cycle its tag RAM is deselected, after the flush and its B responses, until one cycle after its rewrite walk has written the last set, and a lookup blanks an off way and reports no error for it. This covers the cycles between the RAMs coming back and the walk starting, in which a lookup would otherwise read the lost contents and report them as tag errors. The extra cycle covers a lookup that reads the last set while the walk writes it, because the tag RAM then returns the old contents. The flush operations are internal operations and take turns with scrub steps like a maintenance walk (see Scrubber). The rewrite at power-up writes one set per cycle from ``kn_tp_array`` and takes no pick slot.
 
 The power-down mask is a register of ``kn_maint``. The data RAMs take it directly, and the tag RAMs take it one cycle later from a register of ``kn_tp_array``. The way-off vector is also a register of ``kn_tp_array``, loaded from the mask and the next state of the walk and cold registers, so it equals the tag RAM gating OR the walk and cold registers in every cycle, and the bound checker asserts this. The way-off vector therefore starts no path in T2. It blanks the error flags already in T1, for the ways that are off in T1 or will be off in T2, and T2 forwards only the T4 tag write into the flags (see the stage table), so the uncorrectable flags reach the repair lookup of ``kn_mshr`` a gate after their flops.
 

@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and fixed.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and case 10 by a sweep of the scrubber interval, and both were fixed.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +237,12 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - A clean keeps the victim flag, which gives its records the line of the memory write, but the bank issue gives it no victim phase, because its own read already takes the line to the write-back buffer.
      - fixed
      - ``test_clean_uncorrectable_counted_once``, which failed before the fix with two events and two records and passes with it. Both records named the line correctly before the fix too (``test_uncorrectable_line_logged_address``).
+   * - 10
+     - The scrubber at INTERVAL 2 with INTERNAL_SHARE at its reset value 4, then a clean by range of four lines, or a WAY_POWER write that clears a bit. The scrubber had fixed priority for the one output register of ``kn_maint``, and ingress takes at most SLOTS internal operations in 16 cycles, so with INTERVAL at most 16 / SLOTS a step was due every time the register freed and the walker never got an operation out. STATUS.MAINT_BUSY or STATUS.POWER_BUSY stayed 1 for as long as the scrubber setting stood.
+     - hang
+     - The walker and the scrubber take turns for the register when both have an operation, so a walk gets at least every second internal operation of ``kn_maint``, which ``kn_maint_chk.a_walker_not_passed_twice`` asserts. The other fixed orders among internal sources were checked for the same fault and have none (*Knighton-LLC microarchitecture*, section "Scrubber").
+     - fixed
+     - ``test_maint_scrub_share[<case>-s4_i2]`` and ``[<case>-layout_i1]`` for the cases ``slots1_interval1``, ``slots1_interval2``, ``slots4_interval1``, ``slots4_interval2`` and ``slots4_interval2_burst``, which fail at their cycle bound on the RTL before the fix and pass with it
 
 Review of the pipelined data path and the table changes
 =======================================================

@@ -996,6 +996,8 @@ SCRUB_CTRL.ENABLE starts the scrubber in every slice, and INTERVAL is the number
 
 INTERNAL_SHARE.SLOTS limits maintenance, scrub, ECC-correction and way power operations to at most SLOTS picks in any 16 consecutive cycles of a slice, whether or not requests are waiting. SLOTS is 1 to 16 (16 means no limit), and 0 or a value above 16 is illegal. For example, with the reset value 4 a full-size clean of all lines needs at least 4 x 32,768 cycles in each slice.
 
+When a maintenance command or a way power-down and the scrubber both have an operation ready in a slice, the two take turns, so each gets at least every second of the internal picks that go to either of them. A scrub step that waits for its turn is offered once the walk operation ahead of it has been picked. For example, with SLOTS 1, the scrubber at INTERVAL 1 and no ECC corrections, a clean of all lines gets one pick in every 32 cycles of each slice.
+
 Way power
 ---------
 

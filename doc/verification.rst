@@ -1069,6 +1069,10 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - as above
      - scrub steps exactly INTERVAL cycles apart in set and way order, one per accepted slot at interval 1, powered-down ways skipped
      - passed (2)
+   * - ``test_maint_scrub_share[<case>-s4_i2]``, ``[<case>-layout_i1]``, cases ``slots1_interval1``, ``slots1_interval2``, ``slots4_interval1``, ``slots4_interval2``, ``slots4_interval2_burst``
+     - as above
+     - with the scrubber at INTERVAL 1 or 2 and ingress taking SLOTS 1 or 4 internal operations in 16 cycles (spread evenly, or in a burst in the last case), a clean of 16 lines, a clean of all lines and a way power-down each finish within 16 x (ceil((2n + 1 + s) / SLOTS) + 1) + s + 200 cycles for n walk operations and s lines of other slices stepped over, and walk and scrub operations alternate; power-up within 56 cycles
+     - passed (10)
    * - ``test_mshr_mem[test_read_miss_dirty_victim]``
      - 64 MSHRs, 32 write-back and 64 tracking entries
      - a read of an evicted line whose whole line waits in the write-back buffer is forwarded without a memory read; a read issued at the eviction, before the victim data is in, reads memory only after the B
