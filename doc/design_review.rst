@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Cases 9 to 11 were found later by directed tests and fixed.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Cases 9 to 12 were found later by directed tests and a sweep of the scrubber interval, and fixed.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +249,12 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - The register block takes an access in its idle state on ``PSEL`` alone, so an access whose setup phase fell in reset is held over initialization like any other and decoded in its access phase. The request ports and the memory ports need no change, because their readies stay low in reset and until initialization is done (request ports) or until the cycle after reset (memory R and B), and AXI holds VALID until READY.
      - fixed
      - ``test_csr[access_at_reset_release-layout]`` and ``test_csr[access_at_reset_release-full]`` (a read of ID and a write of MAINT_SIZE with the setup phase at the first, second and third edge after the release, each from its own reset), which failed before the fix with no ``PREADY``; ``kn_csr_chk.a_access_answered``
+   * - 12
+     - The scrubber at INTERVAL 2 with INTERNAL_SHARE at its reset value 4, then a clean by range of four lines, or a WAY_POWER write that clears a bit. The scrubber had fixed priority for the one output register of ``kn_maint``, and ingress takes at most SLOTS internal operations in 16 cycles, so with INTERVAL at most 16 / SLOTS a step was due every time the register freed and the walker never got an operation out. STATUS.MAINT_BUSY or STATUS.POWER_BUSY stayed 1 for as long as the scrubber setting stood.
+     - hang
+     - The walker and the scrubber take turns for the register when both have an operation, so a walk gets at least every second internal operation of ``kn_maint``, which ``kn_maint_chk.a_walker_not_passed_twice`` asserts. The other fixed orders among internal sources were checked for the same fault and have none (*Knighton-LLC microarchitecture*, section "Scrubber").
+     - fixed
+     - ``test_maint_scrub_share[<case>-s4_i2]`` and ``[<case>-layout_i1]`` for the cases ``slots1_interval1``, ``slots1_interval2``, ``slots4_interval1``, ``slots4_interval2`` and ``slots4_interval2_burst``, which fail at their cycle bound on the RTL before the fix and pass with it
 
 Review of the pipelined data path and the table changes
 =======================================================
