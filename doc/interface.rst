@@ -621,7 +621,7 @@ Way power-down and power-up
 
 A WAY_POWER write that clears bit w powers way w down in every slice. From the end of that write, no allocation picks way w. Each slice then cleans and invalidates every line of way w, waits for the resulting writes to get their B, and stops the way's RAMs, whose contents are then lost. A powered-down way never hits and is skipped by the scrubber and by maintenance walks.
 
-A write that sets bit w powers way w up. Each slice writes every tag entry of the way invalid (``NUM_SETS`` internal operations), and the way becomes a candidate again. STATUS.POWER_BUSY stays 1 until every slice has finished every change of that write, and IRQ_STATUS.POWER_DONE is then set. Partition masks are not changed by power changes, so a partition whose mask holds only powered-down ways is served without allocation.
+A write that sets bit w powers way w up. Each slice writes every tag entry of the way invalid, one set per cycle (``NUM_SETS`` cycles), without taking pick slots, and the way becomes a candidate again. STATUS.POWER_BUSY stays 1 until every slice has finished every change of that write, and IRQ_STATUS.POWER_DONE is then set. Partition masks are not changed by power changes, so a partition whose mask holds only powered-down ways is served without allocation.
 
 Scrubber
 ========
@@ -996,7 +996,7 @@ Scrubber and internal share
 
 SCRUB_CTRL.ENABLE starts the scrubber in every slice, and INTERVAL is the number of cycles between the offers of two scrub steps of one slice (1 to 65,535, and 0 is illegal). The reset interval is 1,024 cycles. The scrubber is off after reset so that directed tests see no background accesses.
 
-INTERNAL_SHARE.SLOTS limits maintenance, scrub, ECC-correction and way power operations to at most SLOTS picks in any 16 consecutive cycles of a slice, whether or not requests are waiting. SLOTS is 1 to 16 (16 means no limit), and 0 or a value above 16 is illegal. For example, with the reset value 4 a full-size clean of all lines needs at least 4 x 32,768 cycles in each slice.
+INTERNAL_SHARE.SLOTS limits maintenance, scrub, ECC-correction and way power-down operations to at most SLOTS picks in any 16 consecutive cycles of a slice, whether or not requests are waiting. SLOTS is 1 to 16 (16 means no limit), and 0 or a value above 16 is illegal. For example, with the reset value 4 a full-size clean of all lines needs at least 4 x 32,768 cycles in each slice.
 
 When a maintenance command or a way power-down and the scrubber both have an operation ready in a slice, the two take turns, so each gets at least every second of the internal picks that go to either of them. A scrub step that waits for its turn is offered once the walk operation ahead of it has been picked. For example, with SLOTS 1, the scrubber at INTERVAL 1 and no ECC corrections, a clean of all lines gets one pick in every 32 cycles of each slice.
 
