@@ -43,7 +43,9 @@ bind kn_tagpipe kn_tagpipe_chk #(
     .entry_t3_decide               (repl_entry),
     .entry_t3_repl                 (u_repl.entry_t3),
     .rrip_t3_decide                (repl_rrip),
-    .rrip_t3_repl                  (u_repl.rrip_t3)
+    .rrip_t3_repl                  (u_repl.rrip_t3),
+    .lost_first_t2                 (lost_first_t2),
+    .ue_lost_t3                    (corr_ue_lost)
 );
 
 bind kn_tp_array kn_tp_array_chk u_kn_tp_array_chk (
@@ -54,7 +56,13 @@ bind kn_tp_array kn_tp_array_chk u_kn_tp_array_chk (
     .way_busy_q    (way_busy_q),
     .way_cold_q    (way_cold_q),
     .way_off_q     (way_off_q),
-    .tag_we        (tag_we)
+    .tag_we        (tag_we),
+    .pick_i        (pick_i),
+    .off_t1        (off_t1),
+    .ram_entry_t1  (ram_entry_t1),
+    .ram_copy_t1   (ram_copy_t1),
+    .ram_ce_t1     (ram_ce_t1),
+    .ram_ue_t1     (ram_ue_t1)
 );
 
 bind kn_repl kn_repl_chk u_kn_repl_chk (

@@ -1,6 +1,6 @@
 // Bound checker of kn_tagpipe: one way per line, occupancy against the tag
 // contents, quota on allocation, replay order, queue admission and the tag
-// error FIFO, exclusive monitor sets in request order
+// error FIFO, exclusive monitor sets in request order, the copy of a lost way
 module kn_tagpipe_chk
   import kn_pkg::*;
   import kn_tagpipe_pkg::*;
@@ -66,7 +66,11 @@ module kn_tagpipe_chk
     input kn_tp_entry_t [     KN_WAYS-1:0] entry_t3_decide,
     input kn_tp_entry_t [     KN_WAYS-1:0] entry_t3_repl,
     input logic         [KN_TP_RRIP_W-1:0] rrip_t3_decide,
-    input logic         [KN_TP_RRIP_W-1:0] rrip_t3_repl
+    input logic         [KN_TP_RRIP_W-1:0] rrip_t3_repl,
+
+    // Lowest lost way of T2, whose copy goes to T3, and the lost ways of T3
+    input logic [KN_WAYS-1:0] lost_first_t2,
+    input logic [KN_WAYS-1:0] ue_lost_t3
 );
 
   // Checks stay off while the tag RAMs are cleared after reset
@@ -303,6 +307,18 @@ module kn_tagpipe_chk
   a_repl_entries_match_decision :
   assert property (@(posedge clk_i) disable iff (check_off)
       t3_valid_q |-> (entry_t3_repl == entry_t3_decide) && (rrip_t3_repl == rrip_t3_decide));
+
+  // T3 invalidates no lost way other than the one whose copy it holds, so
+  // the counters lose exactly the lines that the tags lose
+  logic [KN_WAYS-1:0] lost_first_t3_q;
+
+  always_ff @(posedge clk_i) begin
+    lost_first_t3_q <= lost_first_t2;
+  end
+
+  a_lost_way_has_copy :
+  assert property (@(posedge clk_i) disable iff (check_off)
+      t3_valid_q |-> (ue_lost_t3 & ~lost_first_t3_q) == '0);
 
   a_fill_inval_never_replays :
   assert property (@(posedge clk_i) disable iff (check_off)

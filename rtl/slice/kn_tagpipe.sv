@@ -160,6 +160,7 @@ module kn_tagpipe
   logic [InitW-1:0] init_count_q;
   logic [KN_WAYS-1:0] way_off;
   kn_tp_entry_t [KN_WAYS-1:0] entry_t2;
+  kn_tp_copy_t [KN_WAYS-1:0] copy_t2;
   logic [KN_WAYS-1:0] ce_t2;
   logic [KN_WAYS-1:0] ue_t2;
   logic [KN_WAYS-1:0] hit_t2;
@@ -253,6 +254,7 @@ module kn_tagpipe
       .dec_t6_i       (dec_t6_q),
       .entry_t6_i     (entry_t6_q),
       .entry_t2_o     (entry_t2),
+      .copy_t2_o      (copy_t2),
       .ce_t2_o        (ce_t2),
       .ue_t2_o        (ue_t2),
       .hit_t2_o       (hit_t2),
@@ -448,12 +450,29 @@ module kn_tagpipe
     end
   end
 
+  // Copy of the counted fields of the lowest lost way, the only way that T3
+  // can invalidate
+  logic [KN_WAYS-1:0] lost_first_t2;
+  kn_tp_copy_t lost_copy_t2;
+
+  assign lost_first_t2 = lost_t2 & ~lost_later_t2;
+
+  always_comb begin
+    lost_copy_t2 = '0;
+    for (int unsigned way = 0; way < KN_WAYS; way++) begin
+      if (lost_first_t2[way]) begin
+        lost_copy_t2 = kn_tp_copy_t'(lost_copy_t2 | copy_t2[way]);
+      end
+    end
+  end
+
   // T2 to T3
   kn_tp_entry_t [KN_WAYS-1:0] entry_t3_q;
   logic [KN_WAYS-1:0] rebuilt_hit_t3_q;
   logic [KN_WAYS-1:0] ce_t3_q;
   logic [KN_WAYS-1:0] ue_t3_q;
   logic repair_left_t3_q;
+  kn_tp_copy_t lost_copy_t3_q;
   logic [KN_TP_RRIP_W-1:0] rrip_t3_q;
   // The quotas are compared in T2, T3 reads only the mask (the checker reads
   // the quota)
@@ -479,6 +498,7 @@ module kn_tagpipe
     ce_t3_q <= ce_t2;
     ue_t3_q <= ue_kept_t2;
     repair_left_t3_q <= repair_left_t2 || (lost_later_t2 != '0);
+    lost_copy_t3_q <= lost_copy_t2;
     hit_t3_q <= hit_t2;
     rrip_t3_q <= rrip_t2;
     part_row_t3_q <= part_row_t2_q;
@@ -622,6 +642,7 @@ module kn_tagpipe
       .pending_i         (corr_pending),
       .ue_lost_i         (corr_ue_lost),
       .repair_left_i     (repair_left_t3_q),
+      .lost_copy_i       (lost_copy_t3_q),
       .rrip_i            (repl_rrip),
       .mshr_hit_i        (corr_mshr_hit),
       .mshr_idx_i        (corr_mshr_idx),

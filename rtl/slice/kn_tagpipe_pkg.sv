@@ -13,6 +13,16 @@ package kn_tagpipe_pkg;
   } kn_tp_entry_t;
 
   localparam int unsigned KN_TP_STATE_W = KN_PART_W + 3;
+
+  // Copy of the fields that the occupancy counters read, stored beside each
+  // tag entry under a SECDED code of its own (valid is bit 0)
+  typedef struct packed {
+    logic [KN_PART_W-1:0] part;
+    logic                 stash;
+    logic                 valid;
+  } kn_tp_copy_t;
+
+  localparam int unsigned KN_TP_COPY_W = $bits(kn_tp_copy_t);
   localparam int unsigned KN_TP_RRIP_W = KN_WAYS * KN_RRPV_W;
   localparam int unsigned KN_TP_STAT_W = 48;
 

@@ -46,6 +46,7 @@ module kn_tp_array
 
     // Way lookups in T2
     output kn_tp_entry_t [     KN_WAYS-1:0] entry_t2_o,
+    output kn_tp_copy_t  [     KN_WAYS-1:0] copy_t2_o,
     output logic         [     KN_WAYS-1:0] ce_t2_o,
     output logic         [     KN_WAYS-1:0] ue_t2_o,
     output logic         [     KN_WAYS-1:0] hit_t2_o,
@@ -228,6 +229,7 @@ module kn_tp_array
 
   // T1: tag and RRIP reads
   kn_tp_entry_t [KN_WAYS-1:0] ram_entry_t1;
+  kn_tp_copy_t [KN_WAYS-1:0] ram_copy_t1;
   logic [KN_WAYS-1:0] ram_ce_t1;
   logic [KN_WAYS-1:0] ram_ue_t1;
   logic [KN_TP_RRIP_W-1:0] rrip_t1;
@@ -240,6 +242,7 @@ module kn_tp_array
       .rd_en_i   (pick_i),
       .rd_set_i  (pick_set_i),
       .rd_entry_o(ram_entry_t1),
+      .rd_copy_o (ram_copy_t1),
       .rd_ce_o   (ram_ce_t1),
       .rd_ue_o   (ram_ue_t1),
       .wr_en_i   (tag_we),
@@ -281,6 +284,7 @@ module kn_tp_array
   assign fwd_clear_t1 = (fwd5_t1 ? dec_t4_i.tag_we : '0) | (fwd6_t1 ? dec_t5_i.tag_we : '0);
 
   kn_tp_entry_t [KN_WAYS-1:0] entry_t2_q;
+  kn_tp_copy_t [KN_WAYS-1:0] copy_t2_q;
   logic [KN_WAYS-1:0] ce_t2_q;
   logic [KN_WAYS-1:0] ue_t2_q;
   logic [KN_WAYS-1:0] fwd4_err_t2_q;
@@ -294,6 +298,7 @@ module kn_tp_array
       ue_t2_q[way] <= ram_ue_t1[way] && !off_t1[way] && !fwd_clear_t1[way];
       fwd4_err_t2_q[way] <= fwd4_t1 && (ram_ce_t1[way] || ram_ue_t1[way]);
     end
+    copy_t2_q <= ram_copy_t1;
     rrip_t2_q <= rrip_t1;
     fwd4_t2_q <= fwd4_t1;
     fwd5_t2_q <= fwd5_t1;
@@ -343,6 +348,11 @@ module kn_tp_array
   end
 
   assign entry_t2_o = entry_t2;
+
+  // A copy is read only for a way whose uncorrectable flag survived the
+  // blanking and the forwarding above, so the copies need neither
+  assign copy_t2_o = copy_t2_q;
+
   assign ce_t2_o = ce_t2;
   assign ue_t2_o = ue_t2;
   assign hit_t2_o = hit_t2;

@@ -33,6 +33,7 @@ module kn_tp_decide
     input logic         [     KN_WAYS-1:0] pending_i,
     input logic         [     KN_WAYS-1:0] ue_lost_i,
     input logic                            repair_left_i,
+    input kn_tp_copy_t                     lost_copy_i,
     input logic         [KN_TP_RRIP_W-1:0] rrip_i,
     input logic                            mshr_hit_i,
     input logic         [   KN_MSHR_W-1:0] mshr_idx_i,
@@ -190,7 +191,6 @@ module kn_tp_decide
   logic [KN_WAYS-1:0] change_we;
   logic [KN_WAYS-1:0] fix_we;
   logic [KN_WAY_W-1:0] act_way;
-  logic [KN_WAY_W-1:0] lost_way;
   kn_tp_entry_t act_entry;
   logic excl_fail;
   logic alloc_wanted;
@@ -213,8 +213,6 @@ module kn_tp_decide
   logic maint_in_scope;
 
   assign maint_in_scope = maint_in_scope_i;
-
-  assign lost_way = kn_way_index(kn_first_way(ue_lost));
 
   always_comb begin
     dec = '0;
@@ -558,11 +556,12 @@ module kn_tp_decide
         new_entry[way] = '0;
       end
     end
-    dec.occ_dec1 = valid_i && !err_hold && ue_error && entry[lost_way].valid;
-    dec.occ_dec1_part = entry[lost_way].part;
-    dec.stash_dec1 = valid_i && !err_hold && ue_error && entry[lost_way].valid
-        && entry[lost_way].stash;
-    dec.stash_dec1_part = entry[lost_way].part;
+    // The lost way leaves the counters by its separately coded copy, since
+    // its own codeword cannot be trusted
+    dec.occ_dec1 = valid_i && !err_hold && ue_error && lost_copy_i.valid;
+    dec.occ_dec1_part = lost_copy_i.part;
+    dec.stash_dec1 = valid_i && !err_hold && ue_error && lost_copy_i.valid && lost_copy_i.stash;
+    dec.stash_dec1_part = lost_copy_i.part;
     dec.err_ce = (valid_i && !err_hold && !fill_inval) ? ce : '0;
     dec.err_ue = (valid_i && !err_hold && !fill_inval) ? ue : '0;
 

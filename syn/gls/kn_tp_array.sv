@@ -1,5 +1,5 @@
 // kn_tp_array under the gate-level reset check: the tag initialization, then
-// reads of freshly initialized sets
+// reads of freshly initialized sets, whose entries and copies must be empty
 `timescale 1ns / 1ps
 
 module kn_gls_unit (
@@ -23,6 +23,8 @@ module kn_gls_unit (
   logic [InitW-1:0] init_count;
   logic pick;
   logic [SetW-1:0] pick_set;
+  // Copies of valid, stash and partition (kn_tp_copy_t)
+  logic [KN_WAYS-1:0][KN_PART_W+1:0] copy;
   logic [KN_WAYS-1:0] ce;
   logic [KN_WAYS-1:0] ue;
   logic [KN_WAYS-1:0] hit;
@@ -61,6 +63,7 @@ module kn_gls_unit (
       .dec_t6_i       ('0),
       .entry_t6_i     ('0),
       .entry_t2_o     (),
+      .copy_t2_o      (copy),
       .ce_t2_o        (ce),
       .ue_t2_o        (ue),
       .hit_t2_o       (hit),
@@ -80,8 +83,9 @@ module kn_gls_unit (
   // initialization
   always @(posedge clk_i) begin
     if (reads > ReadLatency) begin
-      if ({ce, ue, hit} !== '0) begin
-        $display("GLS ERROR: set read after init gives ce %h, ue %h, hit %h", ce, ue, hit);
+      if ({ce, ue, hit, copy} !== '0) begin
+        $display("GLS ERROR: set read after init gives ce %h, ue %h, hit %h, copies %h", ce, ue, hit,
+                 copy);
         errors_o++;
       end
     end
