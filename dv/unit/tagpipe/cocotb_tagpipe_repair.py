@@ -1,4 +1,4 @@
-"""Tag-pipeline tests of the pending-way repair passes: retirement between passes, lost ways, full event FIFO."""
+"""Tag-pipeline tests of the repair passes and lost ways: retirement between passes, counters, full event FIFO."""
 
 import os
 
@@ -15,6 +15,7 @@ NUM_SETS = int(os.environ.get("KN_NUM_SETS", "16"))
 REPAIR = kn_cases.load("unit_tagpipe")["repair"]
 TAG_FLIPS = REPAIR["tag_flips"]
 SET = REPAIR["set"]
+COUNTED_FLIPS = REPAIR["counted_flips"]
 
 
 async def started(dut, seed, **options):
@@ -162,6 +163,88 @@ async def lost_way_partition_bits_flipped(dut):
     assert env.ref.find(line) is None, "reference kept the lost line"
     await env.check_counters([0])
     env.finish()
+
+
+async def flip_next_tag_write(env, flip, kind, line, **options):
+    """Arms a double-bit flip of the codeword bits `flip` and makes the one
+    operation whose tag write takes it."""
+    env.inject_queue.append((True, *flip))
+    env.op(kind, line, **options)
+    await settle(env, 40)
+    assert not env.inject_queue and env.inject_kind is None, "the injection found no tag write"
+    await env.drain()
+
+
+async def lose_way_and_clear(env, reader, parts):
+    """A read of `reader` finds the flipped way, gets SLVERR and invalidates
+    it. The counters of `parts` are checked against the reference after the
+    read and again after a clean-and-invalidate of the reader's line."""
+    final = env.op("READ", reader)
+    await env.drain()
+    assert env.expected_by_age[final["age"]]["rsp"], "the read of the set was not answered"
+    check_events_against_reference(env)
+    await env.check_counters(parts)
+    env.op("CLEAN_INVAL", reader)
+    await env.drain()
+    assert all(env.ref.occupancy(part) == 0 for part in parts), "reference kept a line"
+    await env.check_counters(parts)
+    env.finish()
+
+
+@cocotb.test()
+async def lost_way_invalid_entry_valid_bit(dut):
+    """Lines x of partition 3 and y of partition 4 in one set. A
+    clean-and-invalidate of x writes its entry invalid with a double-bit flip
+    of the valid bit and a tag bit, so the codeword says valid. The read of y
+    invalidates the way again, which must lower no counter, since the way
+    held no line."""
+    env = await started(dut, SEEDS["lost_way_invalid_entry_valid_bit"])
+    x, y = env.line(SET, 4000), env.line(SET, 4001)
+    env.op("WRITE", x, full=True, part=3)
+    env.op("WRITE", y, full=True, part=4)
+    await env.drain()
+    await flip_next_tag_write(env, COUNTED_FLIPS["invalid_entry_valid"], "CLEAN_INVAL", x)
+    await lose_way_and_clear(env, y, [0, 3, 4])
+
+
+async def lose_clean_line(dut, seed, flip, part):
+    """Two clean lines of `part` in one set. A write hit on the first sets
+    its dirty bit, and that tag write takes the double-bit flip `flip`. The
+    read of the second line invalidates the first one's way, which must
+    leave the counters of `part` by what the line really was."""
+    env = await started(dut, seed)
+    lost, reader = env.line(SET, 4100), env.line(SET, 4101)
+    env.op("READ", lost, part=part)
+    env.op("READ", reader, part=part)
+    await env.drain()
+    await flip_next_tag_write(env, flip, "WRITE", lost, full=True, part=part)
+    return env, reader
+
+
+@cocotb.test()
+async def lost_way_valid_bit_flipped(dut):
+    """The flip clears the valid bit in the codeword of a valid line of
+    partition 5, whose occupancy must still fall by the lost line."""
+    env, reader = await lose_clean_line(dut, SEEDS["lost_way_valid_bit_flipped"], COUNTED_FLIPS["valid"], 5)
+    await lose_way_and_clear(env, reader, [0, 5])
+
+
+@cocotb.test()
+async def lost_way_stash_bit_flipped(dut):
+    """The flip sets the stash bit in the codeword of a line of partition 6
+    that has none, so the stash occupancy of partition 6 must not fall."""
+    env, reader = await lose_clean_line(dut, SEEDS["lost_way_stash_bit_flipped"], COUNTED_FLIPS["stash"], 6)
+    await lose_way_and_clear(env, reader, [0, 6])
+
+
+@cocotb.test()
+async def lost_way_partition_bit_1_flipped(dut):
+    """The flip turns partition 1 into partition 3 in the codeword of a line
+    of partition 1. Partition 1 must lose the line and partition 3 keep its
+    count."""
+    env, reader = await lose_clean_line(dut, SEEDS["lost_way_partition_bit_1_flipped"],
+                                        COUNTED_FLIPS["partition"], 1)
+    await lose_way_and_clear(env, reader, [0, 1, 3])
 
 
 @cocotb.test()

@@ -9,14 +9,14 @@ SOURCES = (kn_sim.COMMON + kn_sim.read_filelist("rtl/tagpipe.f") + kn_sim.read_f
 NUM_SETS = 16
 
 
-LOST_PARTITION_FROM_BAD_CODEWORD = pytest.mark.xfail(
-    strict=True, reason="the occupancy decrement of a lost way takes its partition from the uncorrectable codeword")
-
-
 @pytest.mark.parametrize("testcase", [
     "repair_retire_between_passes",
     "two_lost_ways_occupancy",
-    pytest.param("lost_way_partition_bits_flipped", marks=LOST_PARTITION_FROM_BAD_CODEWORD),
+    "lost_way_partition_bits_flipped",
+    "lost_way_invalid_entry_valid_bit",
+    "lost_way_valid_bit_flipped",
+    "lost_way_stash_bit_flipped",
+    "lost_way_partition_bit_1_flipped",
     "repair_passes_with_event_fifo_full",
     "repair_passes_many_readers",
     "repair_passes_scrub_step",
