@@ -105,7 +105,7 @@ Tag pipeline
    * - stage
      - work
    * - T1
-     - read the 16 tag way RAMs, the RRIP RAM and the partition table entry, check and correct every way's tag with SECDED, and clear the error flags of the ways that are off and of the tag writes of the operations in T4 and T5, which T2 would otherwise forward
+     - read the 16 tag way RAMs, the RRIP RAM and the partition table entry, check and correct every way's tag entry and the copy of its counted fields with SECDED, and clear the error flags of the ways that are off and of the tag writes of the operations in T4 and T5, which T2 would otherwise forward
    * - T2
      - forward older tag and RRIP writes to the same set, compare tags, look up the MSHR (line and set), write-back and write-tracking tables, RMW row locks, replay queue and exclusive monitors and correct them by the commits in T4 and T5, compare occupancy with the capacity quota, find the ways a victim may come from, decode the request and classify stashes (``kn_stash``)
    * - T3
@@ -115,7 +115,7 @@ Tag pipeline
    * - T5
      - issue to the data bank (hit access, victim read, read-modify-write) and to the memory read path
 
-Each of the sixteen tag way RAMs is a 1R1W RAM holding one way of every set, with the tag, valid, dirty, stash bit and partition under one SECDED code. An operation writes only the ways it changes, so no write mask is needed, and reads never wait for writes. The RRIP state (two bits per way) is one 1R1W RAM without ECC, because a flipped bit only changes which line is replaced.
+Each of the sixteen tag way RAMs is a 1R1W RAM holding one way of every set, with the tag, valid, dirty, stash bit and partition under one SECDED code. Beside the entry, each word holds a copy of the valid, stash and partition bits (8 bits) under a SECDED code of its own (5 check bits), written with every write of the entry, so the word is 63 bits wide at the layout size and 60 at the full size. The copy is what the occupancy counters read when the entry itself is uncorrectable (see "Data array and ECC"). An operation writes only the ways it changes, so no write mask is needed, and reads never wait for writes. The RRIP state (two bits per way) is one 1R1W RAM without ECC, because a flipped bit only changes which line is replaced.
 
 T3 must see the effect of every older operation. The tables looked up in T2 do not yet hold the updates of the operations then in T3 and T4, which are in T4 and T5 when the lookup reaches T3. The commit record of the operation in T4 is already registered during the lookup, so ``kn_tp_prep`` applies it in T2, by line and set compare against the T2 operation, to the MSHR, write-back and write-tracking answers, the RMW locks, the order rule and the exclusive monitor lookup. The RMW issue of the operation in T5, which is in T6 when the lookup reaches T3, is applied to the locks in the same way. T3 then corrects every lookup by the one record that the lookup could not see, that of the operation now in T4. The tag, RRIP and pending-way writes of that operation are also registered as per-way selects for the set of the operation behind it, so T3 picks its corrected entries with flops instead of a set compare that fans out to every way. For example, an exclusive write in T3 fails if the operation in T4 writes its line, and a read in T2 becomes a secondary of the MSHR that the operation in T4 allocates. The quota compare uses the registered occupancy counters in T2, and the counters are written in T4. ``kn_repl`` reads the counter of the T2 partition through an AND-OR select from a one-hot copy of that partition, which it registers from the pick index, because the pipe never stalls. An increment of the partition in the T4 record is counted as made. Whether the operation in T3 will allocate is not known in T2, because a no-allocate miss, a read that becomes a secondary or a stash hit adds nothing, so T2 compares twice, once with its increment and once without, and registers both flags. T3 then picks one by the increment in that operation's own record, which is in T4 by then, in the same way as it picks the write-back and tracking room. This keeps the compare, the victim choice and the counter update out of one cycle, and T3 adds only a 2:1 select in front of the victim choice. For example, with a quota of 3 and two lines held, a miss right behind a no-allocate miss of its partition still allocates, while a miss right behind an allocating miss finds the partition at its quota.
 
@@ -275,6 +275,8 @@ When a lookup finds more than one uncorrectable pending way, its pass rebuilds t
 
 Uncorrectable ways outside pending lines (lost ways) are invalidated one per pass as well, lowest first, because a commit lowers the occupancy of its partition for one lost way only. Once no pending way is left, a pass that finds two or more lost ways carries only the lowest of them into T3, invalidates and reports it and replays at once. The pass that finds a single lost way answers the operation. With lost ways 5 and 7 and nothing pending, the first pass invalidates way 5 and replays, and the second invalidates way 7 and answers with SLVERR. The choice is made in T2 with the other left-over ways, so T3 gets no new logic.
 
+A lost way must leave the counters by what it really held, but any of its valid, stash and partition bits may be among the flipped ones. The counters therefore read the copy of these fields that sits beside the entry under its own code. T1 checks the copy in parallel with the entry, T2 selects the copy of the lowest lost way (the only one that T3 can invalidate) and registers it for T3, and T3 lowers occupancy of the copy's partition when the copy is valid, and stash occupancy when it is also stashed. For example, a clean-and-invalidate that writes way 2 invalid while a double flip of the valid bit and a tag bit is armed leaves an uncorrectable entry that says valid. The next lookup of the set invalidates way 2 again, and its copy, which says invalid, leaves every counter alone. ECC injection flips bits of the entry's codeword only, never of the copy. An error in the copy of a sound entry is corrected and counted as a correctable error of the entry, so the same operation reports it and writes the entry back, which renews the copy. A copy that is uncorrectable as well reads as invalid, so a way whose entry and copy both fail lowers no counter, and its partition keeps the line in its occupancy until reset. That needs two double-bit errors in one word, beyond what SECDED is meant to cover. ``kn_tp_array_chk`` asserts that every way read without an error holds a copy equal to its entry's fields, and ``kn_tagpipe_chk`` that T3 never invalidates a lost way other than the one whose copy it holds.
+
 ``kn_mshr`` holds back the retirement of every entry whose way a T2 lookup names as uncorrectable, until the tag pipe writes that way's rebuilt tag in T4. The tag pipe follows the rebuilt way of each pass to T4 and tells ``kn_mshr`` when its tag write is made, and ``kn_mshr`` follows the entry of the record it returned to the same T4 and releases it there. An entry that is left over for a later pass, or rebuilt by a pass that is then held by the event FIFO, therefore stays pending until a pass writes it back, and that pass rebuilds it from the record. A lookup that names the way again holds the entry anew, and a lookup in the very cycle in which the entry could retire blocks that retirement. The hold cannot deadlock. The rebuilt way is written in T4 whatever the outcome of the pass (only a pass held by the event FIFO writes nothing, and it waits for the error log and not for an MSHR), and the operation that left the way over is replayed at once. If that operation waits behind an older queued operation of its line that in turn waits for the held MSHR to retire, the backstop of the replay queue wakes the older one, whose own lookup rebuilds the way. That case stays on the backstop, because taking it off would need a new wake event from ``kn_mshr`` into the replay queue of ``kn_tagpipe``, or a repair operation that the MSHR injects like its fill-error invalidation, and neither is a small change.
 
 A hold is released only by the repair write of the allocation that it holds. ``kn_mshr_cam`` registers the ways that a T2 lookup names and matches them against the entries of the set in T3, where the match blocks retirement and sets the hold. While the lookup itself is in T2, every entry of its set is kept from retiring if the lookup names any pending way. A write releases the hold together with the namings of the passes behind it, because a pass whose T3 takes the T4 write of the pass ahead writes nothing itself, and its naming would otherwise hold the entry for good. The entry can therefore retire while a younger record of it is still in T3. It is free from the next cycle, when that record is in T4, and the only operation that can allocate it in that cycle is the record's own. For example, when a hit on the held line and a miss of another line of the set look the set up in cycles c and c + 1, the first write releases the entry in cycle c + 2 and the entry retires, and the miss allocates it again in its T4 in cycle c + 3 while carrying the record of the earlier allocation. A release in the cycle of an allocation of its entry is dropped, so that write leaves the new allocation alone. Registering the named ways also keeps the per-entry way select off the named-way input, whose fan-out to the 64 entries lay on the path to the repair record. ``kn_mshr_chk`` counts the allocations of every entry, follows the allocation of each record to T4, and asserts at every release that the record's allocation is still the entry's own.
@@ -420,7 +422,7 @@ RAMs
      - shape
      - type
    * - tag way
-     - 16 x (2,048 x 47), layout 16 x (256 x 50)
+     - 16 x (2,048 x 60), layout 16 x (256 x 63)
      - 1R1W
    * - RRIP
      - 2,048 x 32

@@ -4,7 +4,7 @@ Knighton-LLC design review
 
 The plan was reviewed before design work by reviewers who had no part in it and worked only from the requirements and the plan. They walked concrete cases through it, recomputed its budgets, and reported only faults they could demonstrate. Every finding of the two reviews was fixed in the plan, and no requirement was relaxed. The fixes are described in *Knighton-LLC microarchitecture* and their visible effects in *Knighton-LLC interface*. None of the tests in the last column had been written when the plan was fixed. Later reviews of the RTL and the findings of design work use the same tables.
 
-The state column says whether a finding is fixed, open (with the reason) or not a fault, and "no test" where no test places the case. The last column names each covering test by its pytest name, the unit tests in the form ``test_<file>[<case>]``, and *Knighton-LLC verification plan*, section "Tests", gives what each test checks, its size and the target that runs it. The result of every named test in the CI run is in *Knighton-LLC verification plan*, section "Tests", and the figures of the performance tests are in its section "Performance". Of the named tests one is marked as an expected failure, and the mark is strict: ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` for the open case 12 of the review of the one-record MSHR repair lookup.
+The state column says whether a finding is fixed, open (with the reason) or not a fault, and "no test" where no test places the case. The last column names each covering test by its pytest name, the unit tests in the form ``test_<file>[<case>]``, and *Knighton-LLC verification plan*, section "Tests", gives what each test checks, its size and the target that runs it. The result of every named test in the CI run is in *Knighton-LLC verification plan*, section "Tests", and the figures of the performance tests are in its section "Performance". None of the named tests is marked as an expected failure.
 
 First review
 ============
@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and fixed.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Case 9 was found later by a directed test and fixed. Case 10 is the open case 12 of the review of the one-record MSHR repair lookup, which was later shown at the ports and then fixed.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +237,12 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - A clean keeps the victim flag, which gives its records the line of the memory write, but the bank issue gives it no victim phase, because its own read already takes the line to the write-back buffer.
      - fixed
      - ``test_clean_uncorrectable_counted_once``, which failed before the fix with two events and two records and passes with it. Both records named the line correctly before the fix too (``test_uncorrectable_line_logged_address``).
+   * - 10
+     - A way lost to an uncorrectable tag leaves the occupancy counters by the valid, stash and partition bits of its own codeword, any of which may be flipped. At the layout size with assertions off, a clean-and-invalidate that writes line x of partition 3 invalid takes a double flip of bits 0 (valid) and 30, so the entry reads as valid, and the read of another line of the set then lowers the occupancy of partition 0 from 0 to 65,535. Flips of bits 0 and 31 on a write hit leave the lost line counted in partition 5, bits 2 (stash) and 33 lower the stash occupancy of partition 6 from 0 to 65,535, and bits 4 and 40 lower partition 3 instead of partition 1. Partition 0 at 65,535 is above every quota and never allocates in that slice again until reset.
+     - wrong register value, quota error
+     - Each word of a tag way RAM holds a copy of the entry's valid, stash and partition (8 bits) under a SECDED code of its own (5 bits), written with every write of the entry and checked in T1 beside it. T2 registers the copy of the lowest lost way, the only one that T3 can invalidate, and T3 lowers occupancy and stash occupancy by that copy. The word grows from 50 to 63 bits at the layout size and from 47 to 60 at the full size, and still fits the 128 x 64 fakeregfile macros, so ``kn_tp_array`` keeps its 34 macros at the layout size. ECC_INJECT does not reach the copy. An error in the copy of a sound entry is corrected and reported as TAG_CORR of its way, and a way whose entry and copy both fail lowers no counter. ``kn_tp_array_chk.a_copy_matches_entry`` compares the copy with the entry on every error-free read, and ``kn_tagpipe_chk.a_lost_way_has_copy`` asserts that T3 invalidates no lost way but the one whose copy it holds.
+     - fixed; no synthesis or layout run on the change, and no test places an error in the copy, which ECC_INJECT cannot reach
+     - ``test_tagpipe_repair[lost_way_invalid_entry_valid_bit]``, ``[lost_way_valid_bit_flipped]``, ``[lost_way_stash_bit_flipped]`` and ``[lost_way_partition_bit_1_flipped]`` (the four cases on the tag-pipe testbench, counters read over the status bus and compared with the unit reference model) and ``[lost_way_partition_bits_flipped]``, all five failing on the RTL before the fix at ``kn_tagpipe_chk.a_occupancy_matches_tags`` or ``a_stash_occupancy_matches_tags`` and passing with it
 
 Review of the pipelined data path and the table changes
 =======================================================
@@ -369,7 +375,7 @@ A fourth review walked the RTL changes made after the third review against *Knig
 Review of the one-record MSHR repair lookup
 ===========================================
 
-A later change replaced the sixteen pending-way records that ``kn_mshr`` gave the tag pipeline with one repair record per lookup. T2 names its uncorrectable ways, ``kn_mshr`` takes the set match a cycle early and returns the record of the lowest uncorrectable pending way, and a lookup that leaves another such way replays at once to repair it on a later pass. We walked the cases below cycle by cycle through ``kn_mshr``, ``kn_tagpipe`` (T2 rebuild and the left-over ways), ``kn_tp_correct``, ``kn_tp_decide``, ``kn_tp_errors`` and the immediate wake of ``kn_replay_q`` as merged, against *Knighton-LLC interface*, section "ECC at the ports", and *Knighton-LLC microarchitecture*. The cases with a new unit test were run on the tag-pipe testbench, whose reference model predicts each commit. That testbench answers the MSHR lookup from a Python table, so the RTL of ``kn_mshr`` is exercised only by the MSHR unit tests and at the top level, where the new test ``test_tag_double_several_pending_ways`` puts two and then three uncorrectable pending ways into one set. A repair replay is ready in the cycle after its push and is picked there unless an older replay is ready or an older entry of its line is queued, which gives the five cycles between passes that the tests measured. Three cases fail on the merged RTL, and their tests are kept as expected failures. Case 8 comes from the change, while cases 11 and 12 come from the occupancy update of lost ways, which the change left as it was. On the merged RTL, seven new tag-pipe tests gave four passes and the three expected failures. The 21 earlier tag-pipe tests, the two replay-queue tests, the eight MSHR unit tests and the top-level tests ``test_tag_double_several_pending_ways`` and ``test_tag_double_pending_then_read`` passed, each on its one listed seed. No RTL was changed for the review itself, and no synthesis, layout, proof or mutant run was made for it. Cases 8 and 11 were then fixed (see their rows), and their tests pass. Case 12 has no fix and keeps its expected failure. With the fix of case 8, ``kn_mshr`` missed the clock by 34.4 ps on the repair path from the named ways to the repair record (``make synth UNIT=kn_mshr SIZE=layout``). Case 14 was found later by reading the hold, and was fixed when ``kn_mshr`` was split into three layout blocks. After the split ``kn_mshr`` meets the clock by 131.9 ps at 37,826 cells and its largest part, ``kn_mshr_cam``, by 149.9 ps at 30,391 cells.
+A later change replaced the sixteen pending-way records that ``kn_mshr`` gave the tag pipeline with one repair record per lookup. T2 names its uncorrectable ways, ``kn_mshr`` takes the set match a cycle early and returns the record of the lowest uncorrectable pending way, and a lookup that leaves another such way replays at once to repair it on a later pass. We walked the cases below cycle by cycle through ``kn_mshr``, ``kn_tagpipe`` (T2 rebuild and the left-over ways), ``kn_tp_correct``, ``kn_tp_decide``, ``kn_tp_errors`` and the immediate wake of ``kn_replay_q`` as merged, against *Knighton-LLC interface*, section "ECC at the ports", and *Knighton-LLC microarchitecture*. The cases with a new unit test were run on the tag-pipe testbench, whose reference model predicts each commit. That testbench answers the MSHR lookup from a Python table, so the RTL of ``kn_mshr`` is exercised only by the MSHR unit tests and at the top level, where the new test ``test_tag_double_several_pending_ways`` puts two and then three uncorrectable pending ways into one set. A repair replay is ready in the cycle after its push and is picked there unless an older replay is ready or an older entry of its line is queued, which gives the five cycles between passes that the tests measured. Three cases fail on the merged RTL, and their tests are kept as expected failures. Case 8 comes from the change, while cases 11 and 12 come from the occupancy update of lost ways, which the change left as it was. On the merged RTL, seven new tag-pipe tests gave four passes and the three expected failures. The 21 earlier tag-pipe tests, the two replay-queue tests, the eight MSHR unit tests and the top-level tests ``test_tag_double_several_pending_ways`` and ``test_tag_double_pending_then_read`` passed, each on its one listed seed. No RTL was changed for the review itself, and no synthesis, layout, proof or mutant run was made for it. Cases 8 and 11 were then fixed (see their rows), and their tests pass. Case 12 was fixed later as case 10 of "Found during design", and its test passes. With the fix of case 8, ``kn_mshr`` missed the clock by 34.4 ps on the repair path from the named ways to the repair record (``make synth UNIT=kn_mshr SIZE=layout``). Case 14 was found later by reading the hold, and was fixed when ``kn_mshr`` was split into three layout blocks. After the split ``kn_mshr`` meets the clock by 131.9 ps at 37,826 cells and its largest part, ``kn_mshr_cam``, by 149.9 ps at 30,391 cells.
 
 .. list-table::
    :header-rows: 1
@@ -450,9 +456,9 @@ A later change replaced the sixteen pending-way records that ``kn_mshr`` gave th
    * - 12
      - A full-line write of partition 0 allocates way 0 of set 5, and the tag takes a double-bit flip at codeword bits 5 and 21, so partition bit 2 is inverted. The read that finds the way invalidates it, but the decrement takes the partition from the uncorrectable codeword. By reading, partition 4 is decremented, and the test shows that partition 0 keeps the line in its count.
      - wrong register value, quota error
-     - Not fixed. This behaviour comes from before the change. We found no fix within the tag code, because an uncorrectable codeword gives no partition that can be trusted.
-     - open: no codeword-independent source of the partition exists
-     - ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, marked as a strict expected failure, because ``kn_tagpipe_chk.a_occupancy_matches_tags`` fails
+     - Fixed. This behaviour comes from before the change. An uncorrectable codeword gives no partition that can be trusted, so each tag entry now keeps a copy of its valid, stash and partition under a code of its own, and the decrement of a lost way takes them from the copy (case 10 of "Found during design").
+     - fixed
+     - ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, which failed on the RTL before the fix at ``kn_tagpipe_chk.a_occupancy_matches_tags`` and passes with it
    * - 13
      - Forward progress of the immediate wakes under many errors. Every pass that is not held by the event FIFO writes back the way it rebuilds, and forwarding and the T4 correction only remove errors. The uncorrectable pending ways of the set therefore fall by one on each such pass. A held pass waits for the log, and only a new error can add a way. An operation takes at most one pass per such way plus its held passes, so no operation can livelock.
      - hang

@@ -259,7 +259,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - layout-size ``kn_top`` netlist
      - ``make gls-top``
 
-``make test`` runs ``pytest -m "not full" dv``, which is 417 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
+``make test`` runs ``pytest -m "not full" dv``, which is 421 tests on the current RTL. There is no ``make test-long``. The long random runs (``test_random_long_layout`` and the all-feature tests at the layout size) are part of ``make test``. The ``.ci/run`` of commit 1499db1 and the ``make coverage`` run named under Status each ran the 408 tests of their time, with 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``test_random_ledger_layout`` and ``test_all_features_ledger_layout[14]`` came after both runs and have run on their own (see All-feature random test).
 
 Sizes
 -----
@@ -1287,8 +1287,16 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
      - passed
    * - ``test_tagpipe_repair[lost_way_partition_bits_flipped]``
      - NUM_SETS 16
-     - a lost way whose flip hits its partition field: partition 0 must lose the line from its occupancy. Strict expected failure, because the decrement takes the partition from the uncorrectable codeword.
-     - expected failure (strict), as marked
+     - a lost way whose flip hits its partition field: partition 0 must lose the line from its occupancy
+     - passed on its own (``pytest dv/unit/tagpipe``)
+   * - ``test_tagpipe_repair[lost_way_invalid_entry_valid_bit]``
+     - NUM_SETS 16
+     - a clean-and-invalidate of a line of partition 3 writes its entry invalid with the valid bit and a tag bit flipped, and a read of a line of partition 4 in the set gets SLVERR: no counter may change, and after a clean-and-invalidate of the second line the occupancy of partitions 0, 3 and 4 is that of the reference
+     - passed on its own (``pytest dv/unit/tagpipe``)
+   * - ``test_tagpipe_repair[lost_way_valid_bit_flipped]``, ``[lost_way_stash_bit_flipped]``, ``[lost_way_partition_bit_1_flipped]``
+     - NUM_SETS 16
+     - two clean lines of one partition (5, 6 and 1) in a set, and a write hit on the first flips its valid bit, its stash bit or partition bit 1 together with a tag bit. The read of the second gets SLVERR, and occupancy and stash occupancy of the partition (and of partitions 0 and 3) must fall by the lost line as the reference has it, before and after a clean-and-invalidate of the second line
+     - passed on its own (``pytest dv/unit/tagpipe``)
    * - ``test_tagpipe_repair[repair_passes_with_event_fifo_full]``
      - NUM_SETS 16
      - repair passes that find the event FIFO full replay without a repair, and after the log drains every way is reported once
