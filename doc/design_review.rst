@@ -393,7 +393,7 @@ A fourth review walked the RTL changes made after the third review against *Knig
 Review of the one-record MSHR repair lookup
 ===========================================
 
-A later change replaced the sixteen pending-way records that ``kn_mshr`` gave the tag pipeline with one repair record per lookup. T2 names its uncorrectable ways, ``kn_mshr`` takes the set match a cycle early and returns the record of the lowest uncorrectable pending way, and a lookup that leaves another such way replays at once to repair it on a later pass. We walked the cases below cycle by cycle through ``kn_mshr``, ``kn_tagpipe`` (T2 rebuild and the left-over ways), ``kn_tp_correct``, ``kn_tp_decide``, ``kn_tp_errors`` and the immediate wake of ``kn_replay_q`` as merged, against *Knighton-LLC interface*, section "ECC at the ports", and *Knighton-LLC microarchitecture*. The cases with a new unit test were run on the tag-pipe testbench, whose reference model predicts each commit. That testbench answers the MSHR lookup from a Python table, so the RTL of ``kn_mshr`` is exercised only by the MSHR unit tests and at the top level, where the new test ``test_tag_double_several_pending_ways`` puts two and then three uncorrectable pending ways into one set. A repair replay is ready in the cycle after its push and is picked there unless an older replay is ready or an older entry of its line is queued, which gives the five cycles between passes that the tests measured. Three cases fail on the merged RTL, and their tests are kept as expected failures. Case 8 comes from the change, while cases 11 and 12 come from the occupancy update of lost ways, which the change left as it was. On the merged RTL, seven new tag-pipe tests gave four passes and the three expected failures. The 21 earlier tag-pipe tests, the two replay-queue tests, the eight MSHR unit tests and the top-level tests ``test_tag_double_several_pending_ways`` and ``test_tag_double_pending_then_read`` passed, each on its one listed seed. No RTL was changed for the review itself, and no synthesis, layout, proof or mutant run was made for it. Cases 8 and 11 were then fixed (see their rows), and their tests pass. Case 12 was fixed later as case 10 of "Found during design", and its test passes. With the fix of case 8, ``kn_mshr`` missed the clock by 34.4 ps on the repair path from the named ways to the repair record (``make synth UNIT=kn_mshr SIZE=layout``). Case 14 was found later by reading the hold, and was fixed when ``kn_mshr`` was split into three layout blocks. After the split ``kn_mshr`` meets the clock by 131.9 ps at 37,826 cells and its largest part, ``kn_mshr_cam``, by 149.9 ps at 30,391 cells.
+A later change replaced the sixteen pending-way records that ``kn_mshr`` gave the tag pipeline with one repair record per lookup. T2 names its uncorrectable ways, ``kn_mshr`` takes the set match a cycle early and returns the record of the lowest uncorrectable pending way, and a lookup that leaves another such way replays at once to repair it on a later pass. We walked the cases below cycle by cycle through ``kn_mshr``, ``kn_tagpipe`` (T2 rebuild and the left-over ways), ``kn_tp_correct``, ``kn_tp_decide``, ``kn_tp_errors`` and the immediate wake of ``kn_replay_q`` as merged, against *Knighton-LLC interface*, section "ECC at the ports", and *Knighton-LLC microarchitecture*. The cases with a new unit test were run on the tag-pipe testbench, whose reference model predicts each commit. That testbench answers the MSHR lookup from a Python table, so the RTL of ``kn_mshr`` is exercised only by the MSHR unit tests and at the top level, where the new test ``test_tag_double_several_pending_ways`` puts two and then three uncorrectable pending ways into one set. A repair replay is ready in the cycle after its push and is picked there unless an older replay is ready or an older entry of its line is queued, which gives the five cycles between passes that the tests measured. Three cases fail on the merged RTL, and their tests are kept as expected failures. Case 8 comes from the change, while cases 11 and 12 come from the occupancy update of lost ways, which the change left as it was. On the merged RTL, seven new tag-pipe tests gave four passes and the three expected failures. The 21 earlier tag-pipe tests, the two replay-queue tests, the eight MSHR unit tests and the top-level tests ``test_tag_double_several_pending_ways`` and ``test_tag_double_pending_then_read`` passed, each on its one listed seed. No RTL was changed for the review itself, and no synthesis, layout, proof or mutant run was made for it. Cases 8 and 11 were then fixed (see their rows), and their tests pass. Case 12 was fixed later as case 13 of "Found during design", and its test passes. With the fix of case 8, ``kn_mshr`` missed the clock by 34.4 ps on the repair path from the named ways to the repair record (``make synth UNIT=kn_mshr SIZE=layout``). Case 14 was found later by reading the hold, and was fixed when ``kn_mshr`` was split into three layout blocks. After the split ``kn_mshr`` meets the clock by 131.9 ps at 37,826 cells and its largest part, ``kn_mshr_cam``, by 149.9 ps at 30,391 cells.
 
 .. list-table::
    :header-rows: 1
