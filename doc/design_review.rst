@@ -474,7 +474,7 @@ A later change replaced the sixteen pending-way records that ``kn_mshr`` gave th
    * - 12
      - A full-line write of partition 0 allocates way 0 of set 5, and the tag takes a double-bit flip at codeword bits 5 and 21, so partition bit 2 is inverted. The read that finds the way invalidates it, but the decrement takes the partition from the uncorrectable codeword. By reading, partition 4 is decremented, and the test shows that partition 0 keeps the line in its count.
      - wrong register value, quota error
-     - Fixed. This behaviour comes from before the change. An uncorrectable codeword gives no partition that can be trusted, so each tag entry now keeps a copy of its valid, stash and partition under a code of its own, and the decrement of a lost way takes them from the copy (case 10 of "Found during design").
+     - Fixed. This behaviour comes from before the change. An uncorrectable codeword gives no partition that can be trusted, so each tag entry now keeps a copy of its valid, stash and partition under a code of its own, and the decrement of a lost way takes them from the copy (case 13 of "Found during design").
      - fixed
      - ``test_tagpipe_repair[lost_way_partition_bits_flipped]``, which failed on the RTL before the fix at ``kn_tagpipe_chk.a_occupancy_matches_tags`` and passes with it
    * - 13
