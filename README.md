@@ -109,14 +109,15 @@ Verification
 - `make model` passes on the current models, but the kn_tagpipe model stays within its 300 s limit only with a core of its own (*Protocol models*).
 - The replay pick has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`, `test_mshr_mem[test_repair_hold_reallocated]`), and `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
-- The partition of a way lost to an uncorrectable tag is read from the uncorrectable codeword, so the occupancy of the wrong partition can be decremented (`test_tagpipe_repair[lost_way_partition_bits_flipped]`, strict expected failure). No codeword-independent source of the partition exists.
+- A way lost to an uncorrectable tag is taken off the counters by a copy of its valid, stash and partition bits under a code of its own. ECC_INJECT cannot reach that copy, so no test places an error in it, and the case of both codewords of one entry uncorrectable (four flipped bits) is untested. In that case no counter is lowered, and the partition counts one line too many until the next reset.
+- The MSHR retirement bound that `kn_mshr_chk` asserts (469 cycles after the fill handshake with 64 entries) allows 4 cycles for each pop of a secondary list. Nothing asserts that allowance: a pop waits for a response FIFO entry, and that FIFO drains only as fast as the response network lets the traffic of other slices to the same port through. The bound was found to rest on it by reading, and no test places a case that exceeds it.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
 - Ten findings of *Design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
 - `test_partition_isolation` measured a hit rate of 1.000 both alone and beside the stream (`make test`, 1499db1), so its 2-point limit is not approached.
 - No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed on commit 124efb1 in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
-- The partition ledger follows the random and all-feature tests only on traffic of its own (partitions 6 to 9 on sets that nothing else reaches, `test_random_ledger_layout` and `test_all_features_ledger_layout[14]`). The other seeds keep every line in one home partition and never compare the counters with it. Its traffic waits 64 cycles after a response before the next request to the same set, because *Knighton-LLC interface* does not say how long a fetched line stays pending, and so out of the victim candidates, after its response (*Knighton-LLC verification plan*, "Partition accounting").
+- The partition ledger follows the random and all-feature tests only on traffic of its own (partitions 6 to 9 on sets that nothing else reaches, `test_random_ledger_layout` and `test_all_features_ledger_layout[14]`). The other seeds keep every line in one home partition and never compare the counters with it. Its traffic waits 64 cycles after a response before the next request to the same set, because *Knighton-LLC interface* ("Victims") gives no bound on how long a fetched line stays pending, and so out of the victim candidates, and leaves the victim choice in its set free meanwhile (*Knighton-LLC verification plan*, "Partition accounting").
 - In the all-feature seeds 11 to 13 the stash quota changes of partitions 0 to 3 are not passed to the quota checker, so the stash occupancy of those partitions is never compared with a ceiling there. Only the ledger's partitions 6 to 9 are checked against every stash quota they had.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs. It checks order only: a burst that is never passed the head is caught by the invariants of the 4-slot task, not by the 2-slot task.
 - `.ci/run` has not been timed on an idle two-core machine. Its last two-core run, on commit 923dca8 with 390 tests, passed in 3,774 s (63 min) under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, inside the 100-minute limit.
@@ -132,6 +133,8 @@ Behaviour that *Knighton-LLC interface* allows, and costs
 - The bank read row is registered in kn_data_bank and checked a cycle later, so the unloaded read hit takes 14 cycles, the limit, with no cycle to spare (`test_hit_latency`).
 - A memory write error is queued one cycle after its B, because kn_mem_trk reads the line from a RAM copy, so while the write-error queue is full BREADY returns one cycle later than it would with the line in flops.
 - A read burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the reorder buffer's arbiter when no other burst is waiting, because the reorder buffer starts bursts from registered candidates.
+- A maintenance or power-down walk and the scrubber take turns for the one output register of kn_maint, so with the scrubber offering a step for every pick slot a walk gets half of the slots that INTERNAL_SHARE allows.
+- Each tag way word holds 13 more bits for the copy of the entry's valid, stash and partition under its own code (63 bits at the layout size, 60 at the full size), which still fit the 128 x 64 fakeregfile macros of the tag RAMs.
 - A way stays visible to tag lookups for one cycle after its data RAMs are deselected, because the tag RAMs are gated one cycle after kn_maint. The flush has left no valid tag in the way by then (*Knighton-LLC microarchitecture*, way power-down).
 
 ## Repository layout
