@@ -183,3 +183,81 @@ async def lost_line_partition_bits(dut):
     """The flip changes a partition bit of a line of partition 1 in slice 0:
     partition 1 loses the line and the partition the codeword names keeps 0."""
     await lost_way_counters(dut, "lost_line_partition_bits")
+
+
+async def lost_way_found_by_walk(dut, name):
+    """A dirty line lost to a double-bit tag error that a walk by set and way finds.
+
+    Two clean lines of one partition sit in ways 0 and 1 of a fresh set. A
+    full-line write hit makes the line in way 0 dirty and takes a flip of
+    two tag bits, so its codeword still says valid, dirty and the right
+    partition, with a wrong tag. No read looks the set up afterwards. The
+    first lookup is the walk's operation for way 0 itself: a
+    clean-and-invalidate of all lines, or the flush of a power-down of way
+    0. The way is lost, so its contents go without being written anywhere
+    and its partition loses exactly one line (*Knighton-LLC interface*,
+    "ECC at the ports"). The counters of every slice must then equal the
+    ledger, and after the final clean no memory line may have been written
+    that no request wrote.
+    """
+    case = CASES[name]
+    tb = KnTb(dut)
+    await tb.start()
+    regs = tb.regs
+    defs = regs.defs
+    run = LostWayRun(tb, case["partitions"])
+    slice_index, set_index = case["slice"], case["set"]
+    first, second = tb.cfg.lines_in_set(slice_index, set_index, 2, first_tag=case["first_tag"])
+    first_partition, second_partition = case["partitions"]
+    bit0, bit1 = case["bits"]
+
+    await run.read(first, first_partition)
+    await run.read(second, second_partition)
+    ways = (run.ledger.way_of(first >> LINE_SHIFT), run.ledger.way_of(second >> LINE_SHIFT))
+    assert ways == (0, 1), f"the model placed the lines in ways {ways}"
+    await tb.cycles(FILL_SETTLE)
+    await run.sweep("two lines allocated")
+
+    await arm_ecc(tb, slice_index, tag=True, double=True, bit0=bit0, bit1=bit1)
+    await run.write_line(first, first_partition)
+    assert not await regs.read_field("ECC_INJECT", "arm"), "the tag flip of the write hit was not applied"
+    await tb.drain()
+
+    before = await errlog.counters(regs)
+    await regs.write_fields("INTERNAL_SHARE", slots=16)
+    if case["found_by"] == "clean_invalidate_all":
+        await regs.maintenance(defs["KN_MAINT_OP_CLEAN_INVALIDATE"], defs["KN_MAINT_SCOPE_ALL"], interval=64)
+    else:
+        await regs.write("WAY_POWER", 0xFFFE)
+        await regs.wait_power()
+        await regs.write("WAY_POWER", 0xFFFF)
+        await regs.wait_power()
+    lost = run.ledger.tag_lost(slice_index, set_index, 0)
+    assert lost == first >> LINE_SHIFT, f"ledger: way 0 held {lost}"
+    tb.model.invalidated(tb.memory_line, [lost])
+    if case["found_by"] == "clean_invalidate_all":
+        run.ledger.invalidate(list(run.ledger.lines))
+    await tb.drain()
+    events = errlog.counted(before, await errlog.counters(regs))
+    tb.dut._log.info(f"error events of the walk: {events}")
+    assert events["TAG_UNCORR"] >= 1, f"the walk reported no uncorrectable tag: {events}"
+    await errlog.pop_records(regs)
+    await errlog.clear_irq(regs)
+    await run.sweep(f"way 0 lost, found by the {case['found_by']}")
+
+    tb.checks["counter_sweeps"] = {"case": name, "sweeps": run.sweeps}
+    await tb.finish()
+    assert not run.mismatches, (f"{len(run.mismatches)} counter values differ from the model, first: "
+                                + "; ".join(run.mismatches[:6]))
+
+
+@cocotb.test()
+async def lost_dirty_line_walk(dut):
+    """The clean-and-invalidate of all lines finds way 0 lost."""
+    await lost_way_found_by_walk(dut, "lost_dirty_line_walk")
+
+
+@cocotb.test()
+async def lost_dirty_line_power_down(dut):
+    """The power-down flush of way 0 finds it lost."""
+    await lost_way_found_by_walk(dut, "lost_dirty_line_power_down")
