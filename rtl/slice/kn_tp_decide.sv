@@ -214,6 +214,13 @@ module kn_tp_decide
 
   assign maint_in_scope = maint_in_scope_i;
 
+  // An operation by set and way that lands on a lost way leaves it to the
+  // invalidation below, because the codeword gives no line to clean and no
+  // partition to count
+  logic act_lost;
+
+  assign act_lost = op_i.by_way && ue_lost[act_way];
+
   always_comb begin
     dec = '0;
     new_entry = entry;
@@ -458,7 +465,7 @@ module kn_tp_decide
         if (maint_line) begin
           hazard = KN_RPL_SET_PENDING;
         end
-      end else if ((op_i.by_way || hit_any) && act_entry.valid
+      end else if ((op_i.by_way || hit_any) && act_entry.valid && !act_lost
                    && !(maint_line && op_i.by_way && !maint_in_scope)) begin
         if (!maint_line) begin
           dec.data_valid = 1'b1;
