@@ -605,7 +605,7 @@ SECDED protects each 64-bit data granule (72-bit codeword) and each tag entry (s
 * A dirty line evicted or cleaned with an uncorrectable granule is written to memory with that granule's eight strobes cleared, so memory keeps its older bytes there.
 * A single-bit tag error is corrected for the lookup and the corrected entry is written back by the same operation.
 * A double-bit tag error in a way that holds a pending line is repaired from the miss's own copy of the tag, and the operation goes on normally. An operation whose set has several such ways repairs the lowest first and passes the tag pipeline once more for each further way, so it is answered a few cycles later with the outcome it would have had if all of them had been repaired at once.
-* A double-bit tag error in any other way invalidates that way, whose contents are lost even if dirty, and the operation that found it gets SLVERR and is not performed. The invalidated way lowers occupancy, and stash occupancy, of the partition that really held it, and only if it held a valid line, with a stashed one for the stash count. For this each tag entry also keeps a separately protected copy of its valid, stash and partition, which counts the lost line and which ECC_INJECT does not reach. An error in that copy is corrected like a single-bit tag error and reported as TAG_CORR of its way. A way whose entry and copy are both uncorrectable lowers no counter.
+* A double-bit tag error in any other way invalidates that way, whose contents are lost even if dirty, and a request that found it gets SLVERR and is not performed. A maintenance, way power-down, scrub or ECC-correction operation still acts on its own way when that way's entry is sound, and leaves a lost way of its own to the invalidation, so it never cleans or counts a line by an uncorrectable codeword. The invalidated way lowers occupancy, and stash occupancy, of the partition that really held it, and only if it held a valid line, with a stashed one for the stash count. For this each tag entry also keeps a separately protected copy of its valid, stash and partition, which counts the lost line and which ECC_INJECT does not reach. An error in that copy is corrected like a single-bit tag error and reported as TAG_CORR of its way. A way whose entry and copy are both uncorrectable lowers no counter.
 
 Each data-row read that finds an error reports one event, DATA_UNCORR if any granule is uncorrectable and DATA_CORR otherwise, with the lowest failing granule of that kind. ECC corrections report nothing of their own. Each lookup reports one TAG_CORR or TAG_UNCORR event for every way whose tag entry has an error. A pass that leaves a pending way for a later pass reports, of the uncorrectable ways, only the one it repairs, and the next passes of the same operation report the others, so the operation still reports each of them once. An error that several accesses find before it is corrected is reported by each of them, so a directed test that counts events must run without other traffic to the line and with the scrubber off.
 
