@@ -171,7 +171,7 @@ The second review walked the amended plan again. The plan held all six faults be
 Found during design
 ===================
 
-Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Cases 9 to 12 were found later by directed tests and a sweep of the scrubber interval, and fixed. Case 13 is the open case 12 of the review of the one-record MSHR repair lookup, which was later shown at the ports and then fixed.
+Unit design, the proofs and the first top-level runs found the faults below. Each was fixed in the RTL, and where the plan itself was wrong, in the specification too. Cases 9 to 12 were found later by directed tests and a sweep of the scrubber interval, and fixed. Case 13 is the open case 12 of the review of the one-record MSHR repair lookup, which was later shown at the ports and then fixed, and case 14 was found by reading the fix of case 13.
 
 .. list-table::
    :header-rows: 1
@@ -242,25 +242,31 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - isolation loss
      - The broadcast carries a flag that marks a PART_REGULATOR write, and ingress writes the regulator only for a flagged broadcast. ``kn_repl`` still takes every broadcast, and the table row is unchanged.
      - fixed
-     - ``test_ingress[test_regulator_table_writes]``, which failed before the fix (22 misses in a window of 106 cycles against a bound of 21); ``test_csr[partition_broadcast-layout]`` and ``[partition_broadcast-full]`` for the flag; ``kn_ingress_chk.a_balance_rises_on_refill_or_write``
+     - ``test_ingress[test_regulator_table_writes]``, which failed before the fix (22 misses in a window of 106 cycles against a bound of 21); ``test_csr[partition_broadcast-layout]`` and ``[partition_broadcast-full]`` for the flag; ``kn_ingress_chk.a_balance_rises_on_refill_or_write``; at the ports ``test_regulator_bound_mask_quota_rewrites``, which failed before the fix with 241 misses in a window of 5,808 cycles against a bound of 43
    * - 11
      - ``rst_ni`` is released between two rising edges, and the APB master starts a read of ID with its setup phase at the first or second edge after the release. The register block is still held in reset by the reset synchronizer when the setup phase is sampled, and its state machine noticed an access only by its setup phase. It never answered the access phase that followed, and the bus hung until the next reset. A write started the same way hung too.
      - hang
      - The register block takes an access in its idle state on ``PSEL`` alone, so an access whose setup phase fell in reset is held over initialization like any other and decoded in its access phase. The request ports and the memory ports need no change, because their readies stay low in reset and until initialization is done (request ports) or until the cycle after reset (memory R and B), and AXI holds VALID until READY.
      - fixed
-     - ``test_csr[access_at_reset_release-layout]`` and ``test_csr[access_at_reset_release-full]`` (a read of ID and a write of MAINT_SIZE with the setup phase at the first, second and third edge after the release, each from its own reset), which failed before the fix with no ``PREADY``; ``kn_csr_chk.a_access_answered``
+     - ``test_csr[access_at_reset_release-layout]`` and ``test_csr[access_at_reset_release-full]`` (a read of ID and a write of MAINT_SIZE with the setup phase at the first, second and third edge after the release, each from its own reset), which failed before the fix with no ``PREADY``; ``kn_csr_chk.a_access_answered``; at the ports ``test_apb_access_at_reset_release[1]``, ``[2]`` and ``[3]``, of which ``[1]`` and ``[2]`` failed before the fix with no ``PREADY``
    * - 12
      - The scrubber at INTERVAL 2 with INTERNAL_SHARE at its reset value 4, then a clean by range of four lines, or a WAY_POWER write that clears a bit. The scrubber had fixed priority for the one output register of ``kn_maint``, and ingress takes at most SLOTS internal operations in 16 cycles, so with INTERVAL at most 16 / SLOTS a step was due every time the register freed and the walker never got an operation out. STATUS.MAINT_BUSY or STATUS.POWER_BUSY stayed 1 for as long as the scrubber setting stood.
      - hang
      - The walker and the scrubber take turns for the register when both have an operation, so a walk gets at least every second internal operation of ``kn_maint``, which ``kn_maint_chk.a_walker_not_passed_twice`` asserts. The other fixed orders among internal sources were checked for the same fault and have none (*Knighton-LLC microarchitecture*, section "Scrubber").
      - fixed
-     - ``test_maint_scrub_share[<case>-s4_i2]`` and ``[<case>-layout_i1]`` for the cases ``slots1_interval1``, ``slots1_interval2``, ``slots4_interval1``, ``slots4_interval2`` and ``slots4_interval2_burst``, which fail at their cycle bound on the RTL before the fix and pass with it
+     - ``test_maint_scrub_share[<case>-s4_i2]`` and ``[<case>-layout_i1]`` for the cases ``slots1_interval1``, ``slots1_interval2``, ``slots4_interval1``, ``slots4_interval2`` and ``slots4_interval2_burst``, which fail at their cycle bound on the RTL before the fix and pass with it; at the ports ``test_walks_beside_scrubber`` at INTERVAL 1 and 2 with SLOTS 1 and 4, which failed before the fix at every point with STATUS.MAINT_BUSY still 1 past the bound of the range clean
    * - 13
      - A way lost to an uncorrectable tag leaves the occupancy counters by the valid, stash and partition bits of its own codeword, any of which may be flipped. At the layout size with assertions off, a clean-and-invalidate that writes line x of partition 3 invalid takes a double flip of bits 0 (valid) and 30, so the entry reads as valid, and the read of another line of the set then lowers the occupancy of partition 0 from 0 to 65,535. Flips of bits 0 and 31 on a write hit leave the lost line counted in partition 5, bits 2 (stash) and 33 lower the stash occupancy of partition 6 from 0 to 65,535, and bits 4 and 40 lower partition 3 instead of partition 1. Partition 0 at 65,535 is above every quota and never allocates in that slice again until reset.
      - wrong register value, quota error
      - Each word of a tag way RAM holds a copy of the entry's valid, stash and partition (8 bits) under a SECDED code of its own (5 bits), written with every write of the entry and checked in T1 beside it. T2 registers the copy of the lowest lost way, the only one that T3 can invalidate, and T3 lowers occupancy and stash occupancy by that copy. The word grows from 50 to 63 bits at the layout size and from 47 to 60 at the full size, and still fits the 128 x 64 fakeregfile macros, so ``kn_tp_array`` keeps its 34 macros at the layout size. ECC_INJECT does not reach the copy. An error in the copy of a sound entry is corrected and reported as TAG_CORR of its way, and a way whose entry and copy both fail lowers no counter. ``kn_tp_array_chk.a_copy_matches_entry`` compares the copy with the entry on every error-free read, and ``kn_tagpipe_chk.a_lost_way_has_copy`` asserts that T3 invalidates no lost way but the one whose copy it holds.
      - fixed; no synthesis or layout run on the change, and no test places an error in the copy, which ECC_INJECT cannot reach
-     - ``test_tagpipe_repair[lost_way_invalid_entry_valid_bit]``, ``[lost_way_valid_bit_flipped]``, ``[lost_way_stash_bit_flipped]`` and ``[lost_way_partition_bit_1_flipped]`` (the four cases on the tag-pipe testbench, counters read over the status bus and compared with the unit reference model) and ``[lost_way_partition_bits_flipped]``, all five failing on the RTL before the fix at ``kn_tagpipe_chk.a_occupancy_matches_tags`` or ``a_stash_occupancy_matches_tags`` and passing with it
+     - ``test_tagpipe_repair[lost_way_invalid_entry_valid_bit]``, ``[lost_way_valid_bit_flipped]``, ``[lost_way_stash_bit_flipped]`` and ``[lost_way_partition_bit_1_flipped]`` (the four cases on the tag-pipe testbench, counters read over the status bus and compared with the unit reference model) and ``[lost_way_partition_bits_flipped]``, all five failing on the RTL before the fix at ``kn_tagpipe_chk.a_occupancy_matches_tags`` or ``a_stash_occupancy_matches_tags`` and passing with it; at the ports ``test_tag_lost_way[lost_invalid_way]``, ``[lost_valid_line]``, ``[lost_unstashed_line]`` and ``[lost_line_partition_bits]`` (the four cases with the counters read over APB and compared with the partition ledger), which stopped at the same assertions before the fix
+   * - 14
+     - A walk by set and way reaches a way whose tag took a double flip of two tag bits, so the codeword still reads valid and dirty (a clean-and-invalidate of all lines, or the flush of a way power-down). The maintenance branch of T3 took the line, the dirty bit and the partition from that codeword: it counted the line off twice, once by the codeword's partition and once by the copy of case 13, and wrote the line back to memory under its corrupt tag, to an address that no request wrote.
+     - data corruption
+     - An operation by set and way acts on its way only when that way's entry is sound. A lost way of its own is left to the invalidation that every lookup applies, which counts it by its copy and writes nothing back (*Knighton-LLC interface*, section "ECC at the ports").
+     - fixed
+     - ``test_tag_lost_way[lost_dirty_line_walk]`` and ``test_tag_lost_way[lost_dirty_line_power_down]``, which stopped at ``kn_tagpipe_chk.a_occupancy_matches_tags`` on the RTL before the fix and pass with it
 
 Review of the pipelined data path and the table changes
 =======================================================

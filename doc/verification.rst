@@ -226,7 +226,7 @@ The entries of these partitions are rewritten under traffic. A request in flight
 Tests
 =====
 
-Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 433 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
+Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the top of the repository, with its ``pytest.ini``, collects 462 tests under ``dv/``, and ``-m full`` selects the 11 full-size ones among them. A top-level test runs the cocotb test of the same name without ``test_`` on ``kn_tb_top``. A unit test runs the cocotb test named in its brackets on the unit's own testbench, and a parameter in the brackets names the size or case it runs at. The netlist test in ``syn/gls_top.py`` lies outside the folders that pytest collects.
 
 .. list-table::
    :header-rows: 1
@@ -249,7 +249,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - ``make test`` (CI)
    * - top-level tests
      - ``dv/top``
-     - 96
+     - 106
      - layout
      - ``make test`` (CI)
    * - top-level tests marked ``full``
@@ -270,7 +270,7 @@ Sizes
 
 The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 request ports (1 core port), 2 slices and 256 sets per slice, and it is what CI runs (``make test`` and ``make coverage``). The full build has 10 request ports (8 core ports), 16 slices and 2,048 sets per slice. Tests marked ``full`` run on it with ``make test-full``, one at a time and outside CI, because its Verilator model alone takes longer to build than the CI budget allows. A full-size test runs the cocotb test of the layout test with the same name and keeps its results in ``build/<test>_full/``.
 
-``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 96 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
+``python3 -m pytest --collect-only -q`` with the marker of each target selects the top-level tests below, 106 at the layout size (``-m "not full"``, ``make test``) and 11 at the full size (``-m full``, ``make test-full``). The reference model self-tests and the unit tests are all in ``make test`` too, the unit tests at their own sizes (see Unit tests). The ``-full`` cases of ``test_csr`` run ``kn_csr`` alone with the full-size parameters and are not marked ``full``.
 
 .. list-table::
    :header-rows: 1
@@ -328,7 +328,7 @@ The top-level tests run on two builds of ``kn_tb_top``. The layout build has 2 r
      - ``test_stash_hit_quota_of_line_partition``
      - none
    * - ``test_tag_lost_way.py``
-     - ``test_tag_lost_way[lost_invalid_way]``, ``test_tag_lost_way[lost_valid_line]``, ``test_tag_lost_way[lost_unstashed_line]``, ``test_tag_lost_way[lost_line_partition_bits]``
+     - ``test_tag_lost_way[lost_invalid_way]``, ``test_tag_lost_way[lost_valid_line]``, ``test_tag_lost_way[lost_unstashed_line]``, ``test_tag_lost_way[lost_line_partition_bits]``, ``test_tag_lost_way[lost_dirty_line_walk]``, ``test_tag_lost_way[lost_dirty_line_power_down]``
      - none
    * - ``test_walk_scope.py``
      - ``test_invalidate_range_walked_by_way``, ``test_invalidate_partition_beside_other_partition``
@@ -372,7 +372,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_apb_access_at_reset_release[1]``, ``[2]``, ``[3]``
      - layout
      - ``rst_ni`` is released between two rising edges, a read waits on port 0, and an APB read of ID is driven by hand so that the first, second or third rising edge after the release samples its setup phase. The read must be held and complete one cycle after the AR handshake of port 0, which must come within ``NUM_SETS`` + 64 cycles of the release, with 0x4B4E4C43 and PSLVERR 0. After a reset of its own, a write of MAINT_BASE_LO set up at the same edge must do the same and read back. An access still waiting 300 cycles past the bound counts as lost and is ended by the next reset (``test_reset_release.py``, ``cocotb_reset_release.py``, ``top_reset_release.toml``).
-     - ``[3]`` passed. ``[1]`` and ``[2]`` fail on the current RTL: the read and the write are never answered, while the AR of port 0 is taken 260 cycles after the release
+     - passed (3)
    * - ``test_smoke_axi_master``
      - layout
      - the stock ``AxiMaster`` on every port, unaligned INCR writes and reads to every slice, data read back
@@ -596,7 +596,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_regulator_bound_mask_quota_rewrites``
      - layout
      - PART_REGULATOR of partition 20 at ENABLE, BURST 4 and RATE 1, and port 0 offers a read of a new line of partition 20 in slice 0 in every cycle for 6,000 cycles, with memory answering in 30 cycles. Every 200 cycles PART_QUOTA or PART_WAY_MASK of the partition, in turn, is written with the value it holds. The memory reads of slice 0 are the partition's misses, because nothing else runs, and over every window between two of them the count stays within BURST + RATE x (T / 256 + 1) + 16. MON_MISSES must equal the reads offered and the memory reads, with no hit (``test_regulator.py``, ``cocotb_regulator.py``, ``top_regulator.toml``)
-     - fails on the current RTL: 241 misses in 5,808 cycles, where the bound of that window is 43
+     - passed
    * - ``test_regulator_bound_every_window``
      - layout
      - the same stream without the rewrites
@@ -625,10 +625,10 @@ Every top-level test also makes the checks of every test (see What every test ch
      - layout
      - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY; the flip is checked as applied (ECC_INJECT.ARM reads 0), one to four uncorrectable tag events with records of the right slice, set and way 0, IRQ_STATUS.UNCORR set, no other counter moved, and the line reads back with the merged writes
      - passed
-   * - ``test_tag_lost_way[lost_invalid_way]``, ``[lost_valid_line]``, ``[lost_unstashed_line]``, ``[lost_line_partition_bits]``
+   * - ``test_tag_lost_way[lost_invalid_way]``, ``[lost_valid_line]``, ``[lost_unstashed_line]``, ``[lost_line_partition_bits]``, ``[lost_dirty_line_walk]``, ``[lost_dirty_line_power_down]``
      - layout
-     - two clean lines of one set sit in ways 0 and 1, and a double-bit flip goes into the next tag write of way 0: the valid bit and bit 30 into the invalid entry that a clean-and-invalidate by range of the line of partition 3 writes, beside a line of partition 4 (slice 1); the valid bit and bit 31 into a write hit of one of two lines of partition 5 (slice 1); the stash bit and bit 33 into a write hit of an unstashed line of partition 6 (slice 1); partition bit 1 (codeword bit 4) and bit 40 into a write hit of a line of partition 1 (slice 0). The read of the other line gets SLVERR, one TAG_UNCORR event is counted with one record of the slice, set and way 0, and IRQ_STATUS.UNCORR is set. MON_OCCUPANCY and MON_STASH_OCCUPANCY of all 64 partitions and MON_HITS and MON_MISSES of the cases' partitions in both slices are compared with the ledger, which drops the line that way 0 really held, before the flip, after the read, after both lines are read again and after a clean-and-invalidate of all lines, when every occupancy must read 0
-     - fails on the current RTL: at the read that finds the error ``kn_tagpipe_chk`` stops the run with ``a_occupancy_matches_tags`` in the first, second and fourth case and with ``a_stash_occupancy_matches_tags`` in the third
+     - two clean lines of one set sit in ways 0 and 1, and a double-bit flip goes into the next tag write of way 0: the valid bit and bit 30 into the invalid entry that a clean-and-invalidate by range of the line of partition 3 writes, beside a line of partition 4 (slice 1); the valid bit and bit 31 into a write hit of one of two lines of partition 5 (slice 1); the stash bit and bit 33 into a write hit of an unstashed line of partition 6 (slice 1); partition bit 1 (codeword bit 4) and bit 40 into a write hit of a line of partition 1 (slice 0). The read of the other line gets SLVERR, one TAG_UNCORR event is counted with one record of the slice, set and way 0, and IRQ_STATUS.UNCORR is set. MON_OCCUPANCY and MON_STASH_OCCUPANCY of all 64 partitions and MON_HITS and MON_MISSES of the cases' partitions in both slices are compared with the ledger, which drops the line that way 0 really held, before the flip, after the read, after both lines are read again and after a clean-and-invalidate of all lines, when every occupancy must read 0 In the last two cases the flip goes into two tag bits of a dirty line of partition 7 or 8, which no read finds: a clean-and-invalidate of all lines or the flush of a power-down of way 0 reaches the way, which must be invalidated and counted off once, by the partition that held it, with no memory write of the lost line.
+     - passed (6)
    * - ``test_tag_single_hit_way_during_fill``
      - layout
      - a single-bit tag flip on the hit way while a fill targets the same set, reads of the line, ERR_CNT_TAG_CORR at least 1
@@ -660,7 +660,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_walks_beside_scrubber[scrub_interval1_slots1]``, ``[scrub_interval2_slots1]``, ``[scrub_interval1_slots4]``, ``[scrub_interval2_slots4]``
      - layout
      - the scrubber at INTERVAL 1 or 2 with INTERNAL_SHARE 1 or 4, so that it wants every pick slot, while a clean of four dirty lines of one 4-line range runs, then a clean of all lines (at INTERVAL 1 and SLOTS 4 only, because at SLOTS 1 it takes 131,072 cycles), then WAY_POWER 0xFF7F with a dirty line in way 7 of one set of each slice and WAY_POWER 0xFFFF. A walk and the scrubber take turns for the pick slots (*Knighton-LLC interface*, "Scrubber and internal share"), so each step must end within 1.25 x (operations + 1) x 32 / SLOTS cycles plus two memory write latencies, 128 cycles and one STATUS poll interval (4 or 32 cycles), with 4 operations for the range, 4,096 for all lines and 256 for a way. Memory must hold the model's data of the range, of every line after the clean of all lines, and of the lines flushed from way 7. With the scrubber at INTERVAL 1,024 instead, the same steps end within these bounds on the current RTL (clean of the range 44 and 56 cycles against 222 and 372, clean of all lines 16,458 against 41,170, power-down 1,056 and 4,184 against 2,770 and 10,480)
-     - fails on the current RTL at every point: STATUS.MAINT_BUSY is still 1 when the clean of the range passes its bound (222 cycles at SLOTS 4, 372 at SLOTS 1)
+     - passed (4)
    * - ``test_atomics_reserved_opcodes``
      - layout
      - every reserved opcode (11 to 15) with AWSIZE 2 and 3, each SLVERR with BUSER 0
@@ -978,7 +978,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_ingress[test_regulator_table_writes]``
      - 4 ports, 2 core
      - a regulated partition (RATE 1, BURST 4) whose requests all miss while its unchanged row is broadcast as a mask or quota write every 61 or 68 cycles for 2,560 cycles: every window of T cycles between commits holds at most BURST + RATE x (T / 256 + 1) + 16 misses. A PART_REGULATOR write of BURST 40 then gives at least 40 misses within 200 cycles. ``kn_ingress_chk`` asserts in every test that a balance rises only in its refill slot or with a regulator write
-     - not in the CI run
+     - passed
    * - ``test_maint[range_walk-s4_i2]``, ``[range_walk-layout_i1]``
      - 4 slices of 64 sets (slice 2), 2 of 256 (slice 1)
      - five ranges walked by address: exactly the lines of the slice in the range, in order, with the right operation
@@ -1230,7 +1230,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_tagpipe_repair[lost_way_valid_bit_flipped]``, ``[lost_way_stash_bit_flipped]``, ``[lost_way_partition_bit_1_flipped]``
      - NUM_SETS 16
      - two clean lines of one partition (5, 6 and 1) in a set, and a write hit on the first flips its valid bit, its stash bit or partition bit 1 together with a tag bit. The read of the second gets SLVERR, and occupancy and stash occupancy of the partition (and of partitions 0 and 3) must fall by the lost line as the reference has it, before and after a clean-and-invalidate of the second line
-     - passed on its own (``pytest dv/unit/tagpipe``)
+     - passed (3)
    * - ``test_tagpipe_repair[repair_passes_with_event_fifo_full]``
      - NUM_SETS 16
      - repair passes that find the event FIFO full replay without a repair, and after the log drains every way is reported once
