@@ -244,7 +244,7 @@ Every test is a pytest function. ``python3 -m pytest --collect-only -q`` at the 
      - ``make test`` (CI)
    * - unit tests
      - ``dv/unit``
-     - 177
+     - 194
      - the unit sizes listed below
      - ``make test`` (CI)
    * - top-level tests
