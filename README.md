@@ -58,8 +58,8 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 
 | block | holds | cells (macros) | synthesis slack (ps) | layout | setup WC / BC (ps) | hold WC / BC (ps) | unrouted, DRC | layout time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 8,034 (2) | 692.4 (8704374) | signed off, 4e81040, M2-M7 | 435.8 / 780.6 | 13.0 / 8.7 | 0, 0 | 2 h 53 min, 4.8 GB |
-| `kn_maint` | the whole unit | 4,219 (0) | 836.9 (8704374) | signed off, f06ffdb, M2-M7 | 622 / 894 | 19.3 / 24.3 | 0, 0 | 31 min, 5.4 GB |
+| `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 7,951 (2) | 692.4 (2014998) | signed off, 2014998, M2-M7 | 339.8 / 814.3 | 21.7 / 20.0 | 0, 0 | 61 min, 3.8 GB |
+| `kn_maint` | the whole unit | 4,188 (0) | 813.2 (ebeea57) | signed off, ebeea57, M2-M7 | 575.9 / 895.0 | 29.1 / 27.3 | 0, 0 | 30 min, 2.9 GB |
 | `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 31,243 (10) | 389.3 (8704374) | not run on the current RTL | | | | |
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 (3c0f9e9) | not run | | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 (3c0f9e9) | signed off, 8100042 | 808.9 / 1,241.8 | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
