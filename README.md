@@ -54,7 +54,7 @@ No figure below has been measured on the current RTL yet. The layout-size figure
 
 ## Layout blocks
 
-The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 blocks, each a module of the design under the 40,000-cell limit of one run (*Synthesis and layout*, "Layout blocks"). Cells (macros included) and synthesis slack, the worst at the slow corner, come from `make synth UNIT=<block> SIZE=layout`, and the layout columns from `make pnr UNIT=<block>`, each on the commit named in its cell. A block signed off on a commit whose RTL of that block is unchanged in the current tree is signed off on the current RTL. Blocks route on M2 to M5 under a power grid of their own, so that a parent can read them as macros (*Synthesis and layout*, "Hierarchical layout"). A layout marked M2-M7 was routed before that rule and must be repeated before its parent can use it. A layout marked "common budgets" was made before its parent's port budgets were measured (*Synthesis and layout*, "Constraints").
+The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 blocks, each a module of the design under the 40,000-cell limit of one run (*Synthesis and layout*, "Layout blocks"). Cells (macros included) and synthesis slack, the worst at the slow corner, come from `make synth UNIT=<block> SIZE=layout`, and the layout columns from `make pnr UNIT=<block>`, each on the commit named in its cell. A block signed off on a commit whose RTL of that block is unchanged in the current tree is signed off on the current RTL. The blocks of kn_tagpipe, kn_data, kn_mem and kn_dist route on M2 to M5 under a power grid of their own, so that their parent can read them as macros (*Synthesis and layout*, "Hierarchical layout"), and such a block marked M2-M7 was routed before that rule and must be laid out again before its parent can use it. kn_csr, kn_maint, kn_ingress and the parts of kn_mshr have no parent that is laid out, so they route on M2 to M7. A layout marked "common budgets" was made before its parent's port budgets were measured (*Synthesis and layout*, "Constraints").
 
 | block | holds | cells (macros) | synthesis slack (ps) | layout | setup WC / BC (ps) | hold WC / BC (ps) | unrouted, DRC | layout time, peak memory |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
