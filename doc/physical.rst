@@ -843,15 +843,15 @@ a peak of 0.6 GB.
    * - ``kn_csr``
      - 276
      - pass
-     - 05765c7
+     - 2014998
    * - ``kn_maint``
      - 501
      - pass
-     - 05765c7
+     - ebeea57
    * - ``kn_ingress``
      - 121
      - pass
-     - 05765c7
+     - 1022701
    * - ``kn_mshr_cam``
      - 124
      - pass
@@ -867,7 +867,7 @@ a peak of 0.6 GB.
    * - ``kn_tp_array``
      - 292
      - pass
-     - ed956a6
+     - f32cfd4
    * - ``kn_tp_commit``
      -
      - not run on the current RTL
@@ -1053,15 +1053,21 @@ port budgets leave the least time (section "Layout blocks").
    * - block
      - worst path
      - commit
+   * - ``kn_csr``
+     - ``slice_csr_err_valid_i`` to ``csr_slice_err_ready_o``, the error-log arbitration from valid to ready, depth 7
+     - 2014998
+   * - ``kn_ingress``
+     - ``csr_slice_cfg_i`` (the internal share) to ``ingress_tagpipe_op_o``, through the share count and the pick, depth 17
+     - 1022701
    * - ``kn_maint``
-     - ``csr_slice_cfg_i[1]`` (way power) to ``set_q``, way power change detection starting the walker, depth 18
-     - 8704374
+     - ``csr_slice_cfg_i`` (way power) to ``set_q``, way power change detection starting the walker, depth 16
+     - ebeea57
    * - ``kn_mshr_cam``
      - the named uncorrectable ways through the repair select to the repair record
      - 3c0f9e9
    * - ``kn_tp_array``
-     - ``dec_t6_i`` to ``entry_t2_o``
-     - 0596c0b
+     - ``dec_t6_i`` to ``entry_t2_o``, depth 9
+     - f32cfd4
    * - ``kn_tp_commit``
      - ``mem_trk_idx_t4_i`` to ``mem_wr_alloc_info_t4_o``
      - 0596c0b
@@ -1124,9 +1130,9 @@ The last runs are these.
 Both worst paths over all paths miss for want of buffering on nets between
 separately mapped modules, which layout buffers (next section).
 
-The RTL of ``kn_ingress``, ``kn_maint``, ``kn_csr`` and both lanes of
-``kn_dist_rsp`` has not changed since commit 96c09ec, so their full-size
-figures from that run still hold.
+The RTL of both lanes of ``kn_dist_rsp`` has not changed since commit
+96c09ec, so their full-size figures from that run still hold. The full-size
+figures of every other unit are of older RTL and are not given.
 
 .. list-table:: Units of the full-size make synth of commit 96c09ec whose RTL is current
    :header-rows: 1
@@ -1134,27 +1140,17 @@ figures from that run still hold.
    * - unit
      - cells (macros) of one instance
      - slack alone / in ``kn_top`` within the slew limit (ps)
-   * - ``kn_ingress``
-     - 105,841 (10)
-     - 155.4 / 516.6
-   * - ``kn_maint``
-     - 4,253 (0)
-     - 911.8 / above 539.7
    * - ``kn_dist_rsp``, read-line lane
      - 186,455 (144)
      - 375.3 / above 539.7
    * - ``kn_dist_rsp``, acknowledgement lane
      - 37,333 (32)
      - 652.6 / above 539.7
-   * - ``kn_csr`` (flattened into ``kn_top``)
-     - 10,746 (2)
-     - not a module / 528.9
 
 "Alone" is the unit's own run with the common port budgets, and "in kn_top"
 the worst endpoint of the unit's instance in the ``kn_top`` runs ("above"
 where the run reports no path under that figure). At the full size the worst
-path of ``kn_csr`` is the error-log arbitration over sixteen slices, a
-feedthrough from valid to ready. The full-size read-line lane of
+The full-size read-line lane of
 ``kn_dist_rsp`` holds sixteen slice RAMs of 40 x 521 bits, and its read row is
 an AND-OR of the grant one-hot, because a row encoded from the grant after
 both arbiters does not meet the clock.
