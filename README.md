@@ -60,11 +60,11 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 7,951 (2) | 692.4 (2014998) | signed off, 2014998, M2-M7 | 339.8 / 814.3 | 21.7 / 20.0 | 0, 0 | 61 min, 3.8 GB |
 | `kn_maint` | the whole unit | 4,188 (0) | 813.2 (ebeea57) | signed off, ebeea57, M2-M7 | 575.9 / 895.0 | 29.1 / 27.3 | 0, 0 | 30 min, 2.9 GB |
-| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 31,243 (10) | 389.3 (8704374) | not run on the current RTL | | | | |
+| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 30,467 (10) | 264.1 (1022701) | in layout on 1022701 | | | | |
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 (3c0f9e9) | not run | | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 (3c0f9e9) | signed off, 8100042 | 808.9 / 1,241.8 | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
 | `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 (3c0f9e9) | signed off, 8100042 | 782.5 / 1,242.6 | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram`, T1 and T2, way-off register | 22,685 (34) | 606.8 (0596c0b) | not signed off: global routing only, bdd4416 (`PNR_STAGE=grt`), setup estimate 20.1 ps at WC | not reached | not reached | | 32 min to global routing, 1.4 GB |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | in layout on f32cfd4 | | | | |
 | `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 (0596c0b) | not run on the current RTL | | | | |
 | `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 (0596c0b) | signed off, 6573b7c, M2-M7, common budgets | 547.8 / 764.6 | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
 | `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 (0596c0b) | signed off, 05765c7, M2-M7, common budgets | 313.9 / 649.6 | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
