@@ -71,6 +71,19 @@ class LostWayRun:
                                                   for key, value in differ.items())))
 
 
+async def two_lines_in_ways_0_and_1(tb, run, case):
+    """Reads two lines of the case's set into ways 0 and 1 and checks the counters."""
+    first, second = tb.cfg.lines_in_set(case["slice"], case["set"], 2, first_tag=case["first_tag"])
+    first_partition, second_partition = case["partitions"]
+    await run.read(first, first_partition)
+    await run.read(second, second_partition)
+    ways = (run.ledger.way_of(first >> LINE_SHIFT), run.ledger.way_of(second >> LINE_SHIFT))
+    assert ways == (0, 1), f"the model placed the lines in ways {ways}"
+    await tb.cycles(FILL_SETTLE)
+    await run.sweep("two lines allocated")
+    return first, second
+
+
 async def lost_way_counters(dut, name):
     """A way invalidated by a double-bit tag error, and the counters it leaves.
 
@@ -95,17 +108,11 @@ async def lost_way_counters(dut, name):
     defs = regs.defs
     run = LostWayRun(tb, case["partitions"])
     slice_index, set_index = case["slice"], case["set"]
-    first, second = tb.cfg.lines_in_set(slice_index, set_index, 2, first_tag=case["first_tag"])
     first_partition, second_partition = case["partitions"]
     bit0, bit1 = case["bits"]
 
     # Two clean lines in ways 0 and 1 of a fresh set
-    await run.read(first, first_partition)
-    await run.read(second, second_partition)
-    ways = (run.ledger.way_of(first >> LINE_SHIFT), run.ledger.way_of(second >> LINE_SHIFT))
-    assert ways == (0, 1), f"the model placed the lines in ways {ways}"
-    await tb.cycles(FILL_SETTLE)
-    await run.sweep("two lines allocated")
+    first, second = await two_lines_in_ways_0_and_1(tb, run, case)
 
     # The flip goes into the next tag write of way 0
     await arm_ecc(tb, slice_index, tag=True, double=True, bit0=bit0, bit1=bit1)
@@ -207,16 +214,10 @@ async def lost_way_found_by_walk(dut, name):
     defs = regs.defs
     run = LostWayRun(tb, case["partitions"])
     slice_index, set_index = case["slice"], case["set"]
-    first, second = tb.cfg.lines_in_set(slice_index, set_index, 2, first_tag=case["first_tag"])
-    first_partition, second_partition = case["partitions"]
+    first_partition = case["partitions"][0]
     bit0, bit1 = case["bits"]
 
-    await run.read(first, first_partition)
-    await run.read(second, second_partition)
-    ways = (run.ledger.way_of(first >> LINE_SHIFT), run.ledger.way_of(second >> LINE_SHIFT))
-    assert ways == (0, 1), f"the model placed the lines in ways {ways}"
-    await tb.cycles(FILL_SETTLE)
-    await run.sweep("two lines allocated")
+    first, _ = await two_lines_in_ways_0_and_1(tb, run, case)
 
     await arm_ecc(tb, slice_index, tag=True, double=True, bit0=bit0, bit1=bit1)
     await run.write_line(first, first_partition)

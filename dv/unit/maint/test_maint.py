@@ -19,9 +19,8 @@ TESTS = [
 ]
 
 
-@pytest.mark.parametrize("config", CONFIGS, ids=[c[0] for c in CONFIGS])
-@pytest.mark.parametrize("testcase", TESTS)
-def test_maint(config, testcase):
+def run_maint(config, testcase, **env):
+    """Runs one cocotb test of cocotb_maint on kn_maint at one configuration."""
     name, slices, sets, slice_idx = config
     kn_sim.run(
         "kn_maint",
@@ -30,8 +29,14 @@ def test_maint(config, testcase):
         name=f"maint_{name}",
         parameters={"NUM_SLICES": slices, "NUM_SETS": sets},
         testcase=testcase,
-        extra_env={"KN_NUM_SLICES": str(slices), "KN_NUM_SETS": str(sets), "KN_SLICE_IDX": str(slice_idx)},
+        extra_env={"KN_NUM_SLICES": str(slices), "KN_NUM_SETS": str(sets), "KN_SLICE_IDX": str(slice_idx), **env},
     )
+
+
+@pytest.mark.parametrize("config", CONFIGS, ids=[c[0] for c in CONFIGS])
+@pytest.mark.parametrize("testcase", TESTS)
+def test_maint(config, testcase):
+    run_maint(config, testcase)
 
 
 SCRUB_SHARE = list(kn_cases.load("unit_maint")["scrub_share"])
@@ -40,18 +45,4 @@ SCRUB_SHARE = list(kn_cases.load("unit_maint")["scrub_share"])
 @pytest.mark.parametrize("config", CONFIGS, ids=[c[0] for c in CONFIGS])
 @pytest.mark.parametrize("case", SCRUB_SHARE)
 def test_maint_scrub_share(config, case):
-    name, slices, sets, slice_idx = config
-    kn_sim.run(
-        "kn_maint",
-        SOURCES,
-        "cocotb_maint",
-        name=f"maint_{name}",
-        parameters={"NUM_SLICES": slices, "NUM_SETS": sets},
-        testcase="walks_beside_scrubber",
-        extra_env={
-            "KN_NUM_SLICES": str(slices),
-            "KN_NUM_SETS": str(sets),
-            "KN_SLICE_IDX": str(slice_idx),
-            "KN_SCRUB_CASE": case,
-        },
-    )
+    run_maint(config, "walks_beside_scrubber", KN_SCRUB_CASE=case)
