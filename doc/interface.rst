@@ -633,7 +633,7 @@ Reset and initialization
 
 The block has one clock and one reset, so a reset always resets the whole block. Asserting ``rst_ni`` abandons every transaction in flight on every request port and memory port and every APB access, and it loses the cache contents (dirty lines included), the monitors, the error log, the counters and every register. The request masters, the memory and the APB master must therefore be reset together with the block. During reset every valid output and ``irq_o`` is low.
 
-After ``rst_ni`` is deasserted, each slice writes every tag entry invalid (``NUM_SETS`` cycles) and writes all 64 entries of its partition table copy with the reset values. Until every slice has finished, ``s_axi_awready_o``, ``s_axi_wready_o`` and ``s_axi_arready_o`` stay low, the memory ports issue nothing, and APB accesses are held with ``PREADY`` low. Initialization ends within ``NUM_SETS`` + 64 cycles of the deassertion, and a request or APB access presented in the first cycle after it ends is accepted normally. An APB access held over initialization completes one cycle after the request-port readies rise.
+After ``rst_ni`` is deasserted, each slice writes every tag entry invalid (``NUM_SETS`` cycles) and writes all 64 entries of its partition table copy with the reset values. Until every slice has finished, ``s_axi_awready_o``, ``s_axi_wready_o`` and ``s_axi_arready_o`` stay low, the memory ports issue nothing, and APB accesses are held with ``PREADY`` low. Initialization ends within ``NUM_SETS`` + 64 cycles of the deassertion, and a request or APB access presented in the first cycle after it ends is accepted normally. An APB access held over initialization completes one cycle after the request-port readies rise, later only by the wait states of its own that section "Registers" gives (a partition-table write, a monitor read).
 
 Inside the block, reset is held through the second rising edge of ``clk_i`` after ``rst_ni`` is deasserted, because ``rst_ni`` passes through a reset synchronizer. An APB access may start in any cycle after the deassertion, including one whose setup phase falls at the first or second of those edges. Such an access is held like any other and completes after initialization.
 
