@@ -1429,7 +1429,7 @@ The cover points are cocotb-coverage points sampled in every top-level test. Eac
 
 The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
-The result column gives the bins hit and the fewest hits of any bin of the point, with that bin, from the ``make coverage`` run on commit 2b433fa named under Status. The counts are those of ``build/coverage/cover_points.yml``, which sums the databases of the 87 layout-size top-level tests, and ``python3 dv/top/cover_report.py build/coverage/sim`` prints them again bin by bin. The full-size tests are not part of ``make coverage``, so they add no hits, and a failing test writes no database. The run reported exactly the 41 points below and hit all 318 of their bins. Three bins were hit once: ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case``, both by ``test_regulator_throttles_beside_hits``, and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples after it has checked the responses, the applied flip and the logged events. Two were hit twice: ``write_back_buffer_full`` of ``top.replay.condition``, once by ``test_write_back_buffer_full`` and once by ``test_dirty_evictions_in_flight``, and ``unchanged`` of ``top.power.change``, by ``test_all_features_layout[11]`` and ``test_all_features_full_table_layout`` (seed 21).
+The result column gives the bins hit and the fewest hits of any bin of the point, with that bin, from the ``make coverage`` of the ``.ci/run`` on commit f772bdc named under Status. The counts are those of ``build/coverage/cover_points.yml``, which sums the databases of the 87 layout-size top-level tests, and ``python3 dv/top/cover_report.py build/coverage/sim`` prints them again bin by bin. The full-size tests are not part of ``make coverage``, so they add no hits, and a failing test writes no database. The run reported exactly the 41 points below and hit all 318 of their bins. Three bins were hit once: ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case``, both by ``test_regulator_throttles_beside_hits``, and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples after it has checked the responses, the applied flip and the logged events. Two were hit twice: ``write_back_buffer_full`` of ``top.replay.condition``, once by ``test_write_back_buffer_full`` and once by ``test_dirty_evictions_in_flight``, and ``unchanged`` of ``top.power.change``, by ``test_all_features_layout[11]`` and ``test_all_features_full_table_layout`` (seed 21).
 
 .. list-table::
    :header-rows: 1
@@ -1442,55 +1442,55 @@ The result column gives the bins hit and the fewest hits of any bin of the point
    * - ``top.request.kind``
      - read, write (2)
      - AR and AW handshakes
-     - 2 of 2 hit, fewest 45,608 (write)
+     - 2 of 2 hit, fewest 46,578 (write)
    * - ``top.request.length``
      - 0, 1, 2, 3, long (5)
      - AR and AW, AxLEN (long is more than four beats)
-     - 5 of 5 hit, fewest 389 (long)
+     - 5 of 5 hit, fewest 460 (long)
    * - ``top.request.size``
      - 0, 1, 2, 3, 4, 5, 6 (7)
      - AR and AW, AxSIZE
-     - 7 of 7 hit, fewest 5,198 (1)
+     - 7 of 7 hit, fewest 5,279 (1)
    * - ``top.request.burst``
      - FIXED, INCR, WRAP (3)
      - AR and AW, AxBURST
-     - 3 of 3 hit, fewest 409 (FIXED)
+     - 3 of 3 hit, fewest 479 (FIXED)
    * - ``top.request.unaligned``
      - False, True (2)
      - AR and AW, start address against AxSIZE
-     - 2 of 2 hit, fewest 7,511 (True)
+     - 2 of 2 hit, fewest 7,638 (True)
    * - ``top.request.line_requests``
      - 0, 1, 2, 3, 4 (5)
      - AR and AW, split by the model's burst rules (0 for a burst answered at the port)
-     - 5 of 5 hit, fewest 929 (0)
+     - 5 of 5 hit, fewest 1,085 (0)
    * - ``top.request.wrap_revisits_line``
      - False, True (2)
      - AR and AW, a WRAP burst that visits one line twice
-     - 2 of 2 hit, fewest 383 (True)
+     - 2 of 2 hit, fewest 390 (True)
    * - ``top.request.slices``
      - 0, 1, 2 (3)
      - AR and AW, slices touched by the burst (0 for a burst answered at the port)
-     - 3 of 3 hit, fewest 929 (0)
+     - 3 of 3 hit, fewest 1,085 (0)
    * - ``top.request.port``
      - 0, 1 (2)
      - AR and AW, the ports of the build
-     - 2 of 2 hit, fewest 44,762 (1)
+     - 2 of 2 hit, fewest 46,379 (1)
    * - ``top.request.slice``
      - 0, 1 (2)
      - AR and AW, the slice of the first line, the slices of the build
-     - 2 of 2 hit, fewest 29,999 (1)
+     - 2 of 2 hit, fewest 31,024 (1)
    * - ``top.request.hint``
      - 0, 1, 2, 3 (4)
      - AR and AW, AxUSER hint
-     - 4 of 4 hit, fewest 7,818 (2)
+     - 4 of 4 hit, fewest 8,130 (2)
    * - ``top.request.exclusive``
      - False, True (2)
      - AR and AW, AxLOCK
-     - 2 of 2 hit, fewest 1,456 (True)
+     - 2 of 2 hit, fewest 1,514 (True)
    * - ``top.request.stash``
      - False, True (2)
      - AW, stash hint
-     - 2 of 2 hit, fewest 298 (True)
+     - 2 of 2 hit, fewest 518 (True)
    * - ``top.request.atomic``
      - 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15 (16)
      - AW, atomic opcode 0 to 15, 11 to 15 reserved
@@ -1498,39 +1498,39 @@ The result column gives the bins hit and the fewest hits of any bin of the point
    * - ``top.request.shape``
      - burst (3) x length (5) x size (7), 105 bins
      - the cross of burst, length and size
-     - 105 of 105 hit, fewest 8 (('FIXED', 2, 3))
+     - 105 of 105 hit, fewest 10 (('FIXED', 'long', 1))
    * - ``top.read.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - R beats
-     - 4 of 4 hit, fewest 261 (DECERR)
+     - 4 of 4 hit, fewest 280 (DECERR)
    * - ``top.write.resp``
      - DECERR, EXOKAY, OKAY, SLVERR (4)
      - B responses
-     - 4 of 4 hit, fewest 32 (DECERR)
+     - 4 of 4 hit, fewest 36 (DECERR)
    * - ``top.memory.read_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory R
-     - 3 of 3 hit, fewest 36 (SLVERR)
+     - 3 of 3 hit, fewest 32 (SLVERR)
    * - ``top.memory.write_resp``
      - DECERR, OKAY, SLVERR (3)
      - memory B
-     - 3 of 3 hit, fewest 12 (DECERR)
+     - 3 of 3 hit, fewest 11 (DECERR)
    * - ``top.memory.strobes``
      - full, none, partial (3)
      - memory W strobes
-     - 3 of 3 hit, fewest 138 (none)
+     - 3 of 3 hit, fewest 143 (none)
    * - ``top.id.outstanding``
      - 1, 2, 3, 4, 5, 6, 7, 8 (8)
      - AR, reads then outstanding on the ID in the model
-     - 8 of 8 hit, fewest 416 (7)
+     - 8 of 8 hit, fewest 425 (7)
    * - ``top.line.read_kind``
      - answered_at_port, behind_memory_write, fill_error, hit, miss, secondary (6)
      - memory traffic of the line between AR and the last R: a memory read started in that window is a miss, one already outstanding at the AR a secondary, an outstanding memory write a wait behind it, an error response while the line's fill failed a fill error, and no memory read a hit
-     - 6 of 6 hit, fewest 320 (fill_error)
+     - 6 of 6 hit, fewest 325 (fill_error)
    * - ``top.line.write_kind``
      - answered_at_port, fetch_merge, fill_error, full_line_no_read, joined_miss, partial_no_read, write_around (7)
      - as for reads, between AW and B; a write-around is a memory W whose strobes equal the request's bytes of the line
-     - 7 of 7 hit, fewest 55 (fill_error)
+     - 7 of 7 hit, fewest 56 (fill_error)
    * - ``top.replay.condition``
      - fill_merge_closing, line_rmw_in_flight, mshr_table_full, response_fifo_pressure, secondary_list_full, tracked_memory_write, victim_row_rmw_locked, write_back_buffer_full, write_behind_no_allocate_read, write_tracking_full (10)
      - the condition that forces the replay: a 64th memory read of a slice while a request of that slice waits for a line with no read, a ninth request joining one fill, a request within 3 cycles of its line's memory R, a write while a fill started by a no-allocate read is outstanding, 32 memory AWs of a slice waiting for W, 32 no-allocate write-arounds of a slice held at once or 32 dirty evictions held while memory holds W (``test_dirty_evictions_in_flight``), 64 memory writes of a slice outstanding, a read while the port has reads in two slices and RREADY is throttled, a request within 8 cycles of a partial write to its line, a request to another line of the set within 8 cycles of a partial write, and a request while a memory write of its line is outstanding
@@ -1542,47 +1542,47 @@ The result column gives the bins hit and the fewest hits of any bin of the point
    * - ``top.atomic.op``
      - ADD, AND, CAS, OR, SMAX, SMIN, SWAP, UMAX, UMIN, XOR (10)
      - B of an atomic
-     - 10 of 10 hit, fewest 57 (OR)
+     - 10 of 10 hit, fewest 62 (OR)
    * - ``top.atomic.operand_bits``
      - 32, 64 (2)
      - B of an atomic
-     - 2 of 2 hit, fewest 413 (32)
+     - 2 of 2 hit, fewest 472 (32)
    * - ``top.atomic.outcome``
      - cas_kept, cas_swapped, error_response, malformed, okay (5)
      - B of an atomic, CAS compared with BUSER
-     - 5 of 5 hit, fewest 16 (error_response)
+     - 5 of 5 hit, fewest 17 (error_response)
    * - ``top.atomic.op_by_size``
      - operation (10) x operand bits (2), 20 bins
      - the cross of operation and operand size
-     - 20 of 20 hit, fewest 26 (('UMAX', 32))
+     - 20 of 20 hit, fewest 27 (('OR', 64))
    * - ``top.atomic.malformed``
      - alignment, burst, length, lock, opcode, size (6)
      - B of a malformed atomic, by its first flaw
-     - 6 of 6 hit, fewest 12 (lock)
+     - 6 of 6 hit, fewest 14 (length)
    * - ``top.exclusive.outcome``
      - read_across_lines, read_error, read_exokay, write_across_lines, write_exokay, write_failed (6)
      - R and B of locked requests
-     - 6 of 6 hit, fewest 8 (read_error)
+     - 6 of 6 hit, fewest 7 (read_error)
    * - ``top.stash.outcome``
      - full_line_no_read, ignored_on_core_port, no_allocate, partial_fetch_merge, partial_hit, written_around (6)
      - B and memory traffic of stash-hinted writes
-     - 6 of 6 hit, fewest 15 (no_allocate)
+     - 6 of 6 hit, fewest 22 (no_allocate)
    * - ``top.ecc.event``
      - data_double_atomic, data_double_evicted, data_double_healed, data_double_partial_write, data_double_read, data_single_read, data_single_scrub, tag_double_other_way, tag_double_pending_way, tag_single_lookup (10)
      - the injecting test, after it checked the response
-     - 10 of 10 hit, fewest 4 (data_single_scrub)
+     - 10 of 10 hit, fewest 5 (data_single_scrub)
    * - ``top.ecc.log_kind``
      - data_corr, data_uncorr, mem_read, mem_write, tag_corr, tag_uncorr (6)
      - every valid ERR_LOG_INFO read
-     - 6 of 6 hit, fewest 5 (tag_corr)
+     - 6 of 6 hit, fewest 6 (tag_corr)
    * - ``top.ecc.log_scrub``
      - False, True (2)
      - every valid ERR_LOG_INFO read, SCRUB field
-     - 2 of 2 hit, fewest 5 (True)
+     - 2 of 2 hit, fewest 6 (True)
    * - ``top.maint.op``
      - clean, clean_invalidate, invalidate (3)
      - MAINT_CMD writes
-     - 3 of 3 hit, fewest 18 (invalidate)
+     - 3 of 3 hit, fewest 20 (invalidate)
    * - ``top.maint.scope``
      - all, partition, range (3)
      - MAINT_CMD writes
@@ -1590,7 +1590,7 @@ The result column gives the bins hit and the fewest hits of any bin of the point
    * - ``top.maint.under_traffic``
      - False, True (2)
      - MAINT_CMD writes, with requests outstanding or not
-     - 2 of 2 hit, fewest 28 (True)
+     - 2 of 2 hit, fewest 29 (True)
    * - ``top.maint.command``
      - operation (3) x scope (3), 9 bins
      - the cross of operation and scope
@@ -1689,7 +1689,7 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-No complete run has been made on the current RTL. The last runs are of commits whose RTL differs from the current one in ``kn_repl`` (its victim choice starts from its own copy of the T3 entries), ``kn_tagpipe``, ``kn_data_issue`` (a clean gets no victim phase) and two checkers. Five tests and four model self-tests were added after them: ``test_random_ledger_layout``, ``test_all_features_ledger_layout[14]``, ``test_uncorrectable_line_logged_address``, ``test_clean_uncorrectable_counted_once``, ``test_mshr_mem[test_fill_errors_round_robin]`` and the ledger self-tests under traffic. Each has passed on its own, on the commit that its row names.
+The RTL and tests of commit f772bdc are the current ones, except that later commits moved a shared set-up of the lost-way tests and of the ``kn_maint`` unit tests into one helper each, and those two files passed again on their own. The last ``.ci/run`` ran on that commit. The full-size tests, the gate-level runs over every block and the netlist smoke test are of older RTL, as the table says.
 
 .. list-table:: Last runs
    :header-rows: 1
@@ -1698,12 +1698,9 @@ No complete run has been made on the current RTL. The last runs are of commits w
    * - run
      - commit
      - result
-   * - ``.ci/run`` with an empty HOME on a clean clone, eight cores of a loaded machine
-     - 1499db1
-     - passed in 19 minutes. ``make test``: 408 tests in 716 s, 407 passes and the strict expected failure ``test_tagpipe_repair[lost_way_partition_bits_flipped]``. ``make formal``: all nine tasks. ``make mutants-ci``: 27 of the 30 rows killed, row 23 proved equivalent, rows 8 and 9 left to their waivers. ``make coverage``: 96.4% of the lines (3,887 of 4,031) and 96.8% of the branches (1,598 of 1,650) against 90%, and every one of the 318 bins of the 41 cover points hit, merged from 87 top-level databases
-   * - ``make coverage`` with ``TEST_JOBS=2``, RTL and tests of 1499db1
-     - 2b433fa
-     - the same test and coverage results as the ``.ci/run`` above. The test results in the tables under Tests and the cover-point counts under Cover points are those of this run
+   * - ``.ci/run`` with an empty HOME on a clean clone, eight cores of a machine that also carried two layouts
+     - f772bdc
+     - passed in 37 min 36 s. ``make test``: 451 tests in 1,509 s, all passed. ``make formal``: all nine tasks. ``make mutants-ci``: 27 of the 30 rows killed, row 23 proved equivalent, rows 8 and 9 left to their waivers. ``make coverage``: 96.4% of the lines (3,908 of 4,053) and 96.8% of the branches (1,607 of 1,660) against 90%, and every one of the 318 bins of the 41 cover points hit, merged from 106 top-level databases. The test results in the tables under Tests and the cover-point counts under Cover points are those of this run
    * - ``make test-full``, its pytest selection in two parts on one model build
      - 57b35af
      - all 11 full-size tests passed. Their figures are in README, "Measured results"
