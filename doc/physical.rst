@@ -1290,14 +1290,18 @@ cross the array there as well as through the gaps between rows (5.28 um, the
 rows are on a 2.16 um grid so that the M4 pins stay on their tracks) and the
 bands of about 15 um above and below the array.
 
-``make pnr UNIT=kn_tp_array PNR_STAGE=grt`` on commit bdd4416, with the port
-budgets measured in ``kn_tagpipe``, converged in global routing: 5,022 gcells
-over capacity after 5 extra iterations, 140 after 10 and none after 12, on
-every layer from M2 to M5, with 621,499 um of wire. The run took 32 minutes
-(global routing with its repair 18 minutes) with a peak of 1.4 GB. Setup
-repair after global routing ended at +20.1 ps at the slow corner, and hold
-repair inserted 190 buffers for 979 endpoints under the 20 ps margin. These
-figures are estimates from global routing, not a sign-off.
+``make pnr UNIT=kn_tp_array`` on commit f32cfd4, whose tag words carry the
+copies of valid, stash and partition (63 of the 64 bits of each macro), with
+the port budgets measured in ``kn_tagpipe``, converged in global routing
+after 15 extra iterations, with 678,174 um of wire. Global routing with its
+repair took 53 minutes with a peak of 1.4 GB. Setup repair after global
+routing ended at +19.9 ps at the slow corner, and hold repair inserted 418
+buffers for 554 endpoints under the 20 ps margin. These figures are
+estimates from global routing, not a sign-off. Detailed routing reached 7.9
+GB at 10% of its first pass, while the router of ``kn_ingress`` held 11.5
+GB, and it was stopped there, because the two together would have run out of
+the machine's 24 GB. The block has to be routed in detail with no other
+large layout beside it.
 
 Not run yet
 ~~~~~~~~~~~

@@ -64,7 +64,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 (3c0f9e9) | not run | | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 (3c0f9e9) | signed off, 8100042 | 808.9 / 1,241.8 | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
 | `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 (3c0f9e9) | signed off, 8100042 | 782.5 / 1,242.6 | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | in layout on f32cfd4 | | | | |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | not signed off: global routing converged, f32cfd4, setup estimate 19.9 ps at WC; detailed routing stopped at 10% of its first pass for memory | not reached | not reached | | 53 min to global routing, 1.4 GB; 7.9 GB at 10% of detailed routing |
 | `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 (0596c0b) | not run on the current RTL | | | | |
 | `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 (0596c0b) | signed off, 6573b7c, M2-M7, common budgets | 547.8 / 764.6 | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
 | `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 (0596c0b) | signed off, 05765c7, M2-M7, common budgets | 313.9 / 649.6 | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
