@@ -1197,8 +1197,9 @@ not signed off on their current RTL are these.
 
 * ``kn_data_bank`` was stopped in global routing with congestion iterations on
   M2 to M5 (section "Clock tree of kn_data_bank").
-* ``kn_tp_array`` converged in global routing and has not been routed in
-  detail (section "Floorplan of kn_tp_array").
+* ``kn_tp_array`` converged in global routing on its current RTL, and its
+  detailed routing was stopped at 10% of the first pass for memory (section
+  "Floorplan of kn_tp_array").
 * ``kn_dist_port`` places the RAM macros of its port as facing pairs in the
   middle of the core, after its layout with the macro placer was stopped in
   global routing with congestion iterations, and has not been laid out with
