@@ -1028,13 +1028,21 @@ layout block are given once, in README, "Layout blocks".
      - 194.3
      - 968.9
      - ``make synth UNIT=kn_mem SIZE=layout``, commit 4cb32c6
-   * - ``kn_tagpipe``, ``kn_data``, ``kn_dist``
+   * - ``kn_tagpipe``
+     - 133,186 (39)
+     - 28,743
+     - 344.0
+     - 344.0
+     - ``make synth UNIT=kn_tagpipe SIZE=layout``, commit 58cd79b, its blocks kept as modules
+   * - ``kn_data``, ``kn_dist``
      - not run on the current RTL
      -
      -
      -
      - ``make synth UNIT=<unit> SIZE=layout``
 
+The worst path of ``kn_tagpipe`` runs from the T4 tag write enables through
+the T3 decision of ``kn_tp_decide`` back to the T4 allocation way, depth 40.
 The worst flop-to-flop path of ``kn_mem`` crosses its two write-side blocks,
 from the valid flags of the tracking table through the issue pick to the read
 address of the write-back RAM.
