@@ -1320,8 +1320,8 @@ These runs have not been made on the current RTL:
 * the full-size ``make synth`` with its ``make synth-buffered``, which take
   about four hours together,
 * ``make synth UNIT=kn_top SIZE=layout`` with its ``make synth-buffered
-  SIZE=layout``, and ``make synth UNIT=<unit> SIZE=layout`` of ``kn_tagpipe``,
-  ``kn_data`` and ``kn_dist`` and of the block ``kn_data_issue``,
+  SIZE=layout``, and ``make synth UNIT=<unit> SIZE=layout`` of ``kn_data``
+  and ``kn_dist`` and of the block ``kn_data_issue``,
 * ``make pnr`` of the blocks listed under "Open issues" and of every parent,
 * ``make gls`` over all 25 blocks, ``make gls-run`` of ``kn_repl``,
   ``kn_data_issue`` and ``kn_tp_commit``, and ``make gls-top``.
