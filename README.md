@@ -119,7 +119,7 @@ Verification
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed on commit 124efb1 in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
 - The partition ledger follows the random and all-feature tests only on traffic of its own (partitions 6 to 9 on sets that nothing else reaches, `test_random_ledger_layout` and `test_all_features_ledger_layout[14]`). The other seeds keep every line in one home partition and never compare the counters with it. Its traffic waits 64 cycles after a response before the next request to the same set, because *Knighton-LLC interface* ("Victims") gives no bound on how long a fetched line stays pending, and so out of the victim candidates, and leaves the victim choice in its set free meanwhile (*Knighton-LLC verification plan*, "Partition accounting").
 - In the all-feature seeds 11 to 13 the stash quota changes of partitions 0 to 3 are not passed to the quota checker, so the stash occupancy of those partitions is never compared with a ceiling there. Only the ledger's partitions 6 to 9 are checked against every stash quota they had.
-- The status poll budgets of the top-level tests (dv/top/budget.py, twice the time the interface rules give) count the walk's turns with the scrubber but not ECC corrections. With SLOTS 1, the scrubber at full rate and ECC corrections waiting, a walk gets one pick in 64 cycles, which uses the whole margin, so such a test could fail its poll without a fault. No test combines the three.
+- The status poll budgets of the top-level tests (dv/top/budget.py, twice the time the interface rules give) count the walk's turns with the scrubber but not ECC corrections. With SLOTS 1, the scrubber at full rate and ECC corrections waiting, a walk gets one pick in 64 cycles, which uses the whole margin, so a test that combines the three could fail its poll without a fault.
 - The reorder-buffer order proof is unbounded at 2 and at 4 slots, at 4 slots for bursts of one or two line requests and two IDs. It checks order only: a burst that is never passed the head is caught by the invariants of the 4-slot task, not by the 2-slot task.
 
 Behaviour that *Knighton-LLC interface* allows, and costs
