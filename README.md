@@ -12,7 +12,7 @@ Knighton-LLC is a 32 MiB memory-side cache of sixteen slices with sixteen ways e
            -> kn_mshr / kn_data (4 banks, fill merge) / kn_mem (AXI4 master), kn_maint
 ```
 
-The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives everything seen at the ports and registers, *Knighton-LLC microarchitecture* (doc/architecture.rst) the design, doc/design_review.rst the review findings and their fixes, doc/protocol_models.rst the Murphi models, doc/verification.rst the test plan and doc/physical.rst the synthesis and layout flow. The register header for software is sw/kn_llc_regs.h.
+The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives everything seen at the ports and registers, *Knighton-LLC microarchitecture* (doc/architecture.rst) the design, *Knighton-LLC design review* (doc/design_review.rst) the review findings and their fixes, *Protocol models* (doc/protocol_models.rst) the Murphi models, *Knighton-LLC formal proofs* (doc/formal.rst) the SymbiYosys proofs, *Knighton-LLC verification plan* (doc/verification.rst) the test plan and *Synthesis and layout* (doc/physical.rst) the synthesis and layout flow. The register header for software is sw/kn_llc_regs.h.
 
 ## Features
 
@@ -31,7 +31,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the `.ci/run` of commit f772bdc, whose RTL is the current one, and the MSHR reuse period from its unit test run alone on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full` on commit 57b35af. The RTL has changed since that run in the four repairs of *Knighton-LLC design review* (cases 10 to 14 of "Found during design"), in kn_repl, kn_tagpipe, kn_data_issue and two checkers, and `make test-full` has not run on the current RTL (known issues). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
+The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the `.ci/run` of commit f772bdc, whose RTL is the current one, and the MSHR reuse period from its unit test run alone on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full` on commit 57b35af. The RTL has changed since that run in kn_repl (*Knighton-LLC design review*, "Victim choice of kn_repl"), in the fixes of cases 9 to 14 of "Found during design" there (kn_data_issue, kn_ingress, kn_csr, kn_maint and kn_tagpipe, with their checkers) and in kn_reset_sync, and `make test-full` has not run on the current RTL (known issues). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
 
 | figure | target | measured | make target, commit |
 | --- | --- | --- | --- |
@@ -88,11 +88,11 @@ The parents hold logic of their own around their blocks (*Synthesis and layout*,
 
 ## Known issues
 
-Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target and the commit that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
+Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target and the commit that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Knighton-LLC design review* (doc/design_review.rst).
 
 Timing and synthesis
 - `make synth UNIT=kn_top SIZE=layout`, with the `make synth-buffered SIZE=layout` that it runs, has not been run on the current RTL. On commit 1499db1 every path within the slew limit met 2.35 ns and, with the nets between separately mapped units buffered, every path of the design met (*Synthesis and layout*, "Timing of kn_top").
-- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On commit 96c09ec, the last run, every path within the slew limit met, but after buffering the way power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Both paths have since been removed from the RTL and met at the layout size on 1499db1, but no full-size figure of the current RTL exists.
+- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On commit 96c09ec, the last run, every path within the slew limit met, but after buffering the way power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Neither path is in the current RTL, and the paths that replace them met after buffering at the layout size on 1499db1 (*Synthesis and layout*, "Buffered paths between units"), but no full-size figure of the current RTL exists.
 - Each block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<block> SIZE=layout`, commits in "Layout blocks"), except kn_data_issue, which has not been synthesized on its current RTL. The slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit.
 
 Layout
@@ -105,17 +105,17 @@ Layout
 
 Verification
 - `.ci/run` has not been timed on two cores since commit 923dca8, when its 390 tests passed in 3,774 s (63 min) under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, inside the 100-minute limit. On the current RTL it passed on commit f772bdc in 37 min 36 s on eight cores that also carried two layouts (*Knighton-LLC verification plan*, "Status").
-- The full-size tests (`make test-full`) take hours and stay out of CI, because each ends with a clean of all lines, a walk of 32,768 ways per slice (*Knighton-LLC verification plan*, "Sizes"). All 11 passed on commit 57b35af. They have not run on the current RTL, whose repairs changed kn_csr, kn_maint, kn_ingress and kn_tagpipe, because a run takes about three hours here.
+- The full-size tests (`make test-full`) take hours and stay out of CI, because each ends with a clean of all lines, a walk of 32,768 ways per slice (*Knighton-LLC verification plan*, "Sizes"). All 11 passed on commit 57b35af. They have not run on the current RTL, which differs from that commit in kn_repl, kn_data_issue, kn_ingress, kn_csr, kn_maint, kn_tagpipe and kn_reset_sync (section "Measured results"), because a run takes about three hours here.
 - `make model` passes on the current models, but the kn_tagpipe model stays within its 300 s limit only with a core of its own (*Protocol models*).
 - The replay pick has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`, `test_mshr_mem[test_repair_hold_reallocated]`), and `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
 - A way lost to an uncorrectable tag is taken off the counters by a copy of its valid, stash and partition bits under a code of its own. ECC_INJECT cannot reach that copy, so no test places an error in it, and the case of both codewords of one entry uncorrectable (four flipped bits) is untested. In that case no counter is lowered, and the partition counts one line too many until the next reset.
 - The MSHR retirement bound that `kn_mshr_chk` asserts (469 cycles after the fill handshake with 64 entries) allows 4 cycles for each pop of a secondary list. Nothing asserts that allowance: a pop waits for a response FIFO entry, and that FIFO drains only as fast as the response network lets the traffic of other slices to the same port through. The bound was found to rest on it by reading, and no test places a case that exceeds it.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
-- Ten findings of *Design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
+- Ten findings of *Knighton-LLC design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
 - `test_partition_isolation` measured a hit rate of 1.000 both alone and beside the stream (`make test`, f772bdc), so its 2-point limit is not approached.
 - No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
-- The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
+- The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` are not known to catch a fault at the ports. The first did not fail on the RTL without the fix of its case, and the second covers a case that is not a fault (*Knighton-LLC design review*, "Review of the pipelined data path and the table changes", cases 3 and 7). Both check the behaviour that *Knighton-LLC interface* requires.
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed on commit 124efb1 in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
 - The partition ledger follows the random and all-feature tests only on traffic of its own (partitions 6 to 9 on sets that nothing else reaches, `test_random_ledger_layout` and `test_all_features_ledger_layout[14]`). The other seeds keep every line in one home partition and never compare the counters with it. Its traffic waits 64 cycles after a response before the next request to the same set, because *Knighton-LLC interface* ("Victims") gives no bound on how long a fetched line stays pending, and so out of the victim candidates, and leaves the victim choice in its set free meanwhile (*Knighton-LLC verification plan*, "Partition accounting").
 - In the all-feature seeds 11 to 13 the stash quota changes of partitions 0 to 3 are not passed to the quota checker, so the stash occupancy of those partitions is never compared with a ceiling there. Only the ledger's partitions 6 to 9 are checked against every stash quota they had.
