@@ -343,7 +343,7 @@ Every full-size test ends with a clean of all lines and a memory compare. The cl
 Top-level tests
 ---------------
 
-Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. The result column gives the outcome in the ``make coverage`` run of commit 2b433fa (see Status), and for a test added after that run, the commit it ran on by itself.
+Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. The result column gives the outcome in the ``.ci/run`` of commit f772bdc (see Status).
 
 .. list-table::
    :header-rows: 1
@@ -424,7 +424,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_random_ledger_layout``
      - layout
      - 400 random bursts of partitions 0 to 3 to hot lines at backpressure 0 and 0.4, beside 240 requests of the ledger traffic of partitions 6 to 9 (see Partition accounting). Every 50 to 250 cycles a way mask, capacity quota or stash quota of one of those partitions is rewritten under traffic and their counters in every slice are compared with the ledger, and again at the end of each level with nothing in flight
-     - passed on its own on commit ec555ec
+     - passed
    * - ``test_errors[errors_memory_read]``
      - layout
      - SLVERR and DECERR fills in every slice: a read miss, a no-allocate read miss, a partial write miss and a group of requesters of one failing fill, and a full-line write that needs no fill, with every response checked by the model
@@ -616,11 +616,11 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_uncorrectable_line_logged_address``
      - layout
      - fourth review case 9: in each slice two lines written in full (dirty, way 0 of a fresh set) take a double-bit flip; a clean by range of the first and an eviction of the second by 16 misses to its set each log only DATA_UNCORR records that name the line (ERR_LOG_ADDR_HI and ERR_LOG_ADDR_LO equal to PA[47:6], with the high half not zero) with its slice, set, way 0 and the flipped granule, the eviction exactly one; memory gets each line with the flipped granule's older bytes
-     - passed on its own on commit 7f4d5d4
+     - passed
    * - ``test_clean_uncorrectable_counted_once``
      - layout
      - a clean by range of a dirty line with a double-bit granule, with no other traffic and the scrubber off, counts one DATA_UNCORR event and logs one record, in each slice (case 9 found during design)
-     - passed on its own on commit 5b8947c (``pytest dv/top/test_features.py``)
+     - passed
    * - ``test_tag_double_pending``
      - layout
      - design review case 11: a double-bit tag flip armed before a read miss, four partial writes joining it, every response OKAY; the flip is checked as applied (ECC_INJECT.ARM reads 0), one to four uncorrectable tag events with records of the right slice, set and way 0, IRQ_STATUS.UNCORR set, no other counter moved, and the line reads back with the merged writes
@@ -740,7 +740,7 @@ Every top-level test also makes the checks of every test (see What every test ch
    * - ``test_all_features_ledger_layout[14]``
      - layout
      - the all-feature test with the ledger traffic beside it (see All-feature random test)
-     - passed on its own on commit ec555ec
+     - passed
    * - ``test_all_features_full``
      - full
      - the all-feature test at the full size
@@ -749,7 +749,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. The result column gives the outcome in the ``make coverage`` run of commit 2b433fa (see Status), in which ``test_tagpipe_repair[lost_way_partition_bits_flipped]`` failed as its strict expected-failure mark says. ``test_mshr_mem[test_fill_errors_round_robin]`` came after that run and passed on its own on commit 23eb792.
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. The result column gives the outcome in the ``.ci/run`` of commit f772bdc (see Status).
 
 .. list-table::
    :header-rows: 1
@@ -1074,7 +1074,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_replay_pick``
      - kn_replay_q alone
      - five older entries replay and are woken again at once while a younger entry is woken: the younger entry is offered before it has been passed over more than 23 times (the bound of *Knighton-LLC microarchitecture*, section "Replay"); it fails on the oldest-first pick without the age limit
-     - passed (in the later ``.ci/run`` of Status)
+     - passed
    * - ``test_tagpipe[basic_policy]``
      - NUM_SETS 16
      - reads, full and partial writes, atomics, an I/O write, a stash and no-allocate requests on a few lines, every commit against the reference, then the occupancy counters
@@ -1222,11 +1222,11 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
    * - ``test_tagpipe_repair[lost_way_partition_bits_flipped]``
      - NUM_SETS 16
      - a lost way whose flip hits its partition field: partition 0 must lose the line from its occupancy
-     - passed on its own (``pytest dv/unit/tagpipe``)
+     - passed
    * - ``test_tagpipe_repair[lost_way_invalid_entry_valid_bit]``
      - NUM_SETS 16
      - a clean-and-invalidate of a line of partition 3 writes its entry invalid with the valid bit and a tag bit flipped, and a read of a line of partition 4 in the set gets SLVERR: no counter may change, and after a clean-and-invalidate of the second line the occupancy of partitions 0, 3 and 4 is that of the reference
-     - passed on its own (``pytest dv/unit/tagpipe``)
+     - passed
    * - ``test_tagpipe_repair[lost_way_valid_bit_flipped]``, ``[lost_way_stash_bit_flipped]``, ``[lost_way_partition_bit_1_flipped]``
      - NUM_SETS 16
      - two clean lines of one partition (5, 6 and 1) in a set, and a write hit on the first flips its valid bit, its stash bit or partition bit 1 together with a tag bit. The read of the second gets SLVERR, and occupancy and stash occupancy of the partition (and of partitions 0 and 3) must fall by the lost line as the reference has it, before and after a clean-and-invalidate of the second line
@@ -1251,7 +1251,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
 Reference model self-tests
 --------------------------
 
-``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. The 145 of them at commit 2b433fa passed in the ``make coverage`` run of that commit (see Status).
+``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 151 passed in the ``.ci/run`` of commit f772bdc (see Status).
 
 .. list-table::
    :header-rows: 1
@@ -1429,7 +1429,7 @@ The cover points are cocotb-coverage points sampled in every top-level test. Eac
 
 The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
-The result column gives the bins hit and the fewest hits of any bin of the point, with that bin, from the ``make coverage`` of the ``.ci/run`` on commit f772bdc named under Status. The counts are those of ``build/coverage/cover_points.yml``, which sums the databases of the 87 layout-size top-level tests, and ``python3 dv/top/cover_report.py build/coverage/sim`` prints them again bin by bin. The full-size tests are not part of ``make coverage``, so they add no hits, and a failing test writes no database. The run reported exactly the 41 points below and hit all 318 of their bins. Three bins were hit once: ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case``, both by ``test_regulator_throttles_beside_hits``, and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples after it has checked the responses, the applied flip and the logged events. Two were hit twice: ``write_back_buffer_full`` of ``top.replay.condition``, once by ``test_write_back_buffer_full`` and once by ``test_dirty_evictions_in_flight``, and ``unchanged`` of ``top.power.change``, by ``test_all_features_layout[11]`` and ``test_all_features_full_table_layout`` (seed 21).
+The result column gives the bins hit and the fewest hits of any bin of the point, with that bin, from the ``make coverage`` of the ``.ci/run`` on commit f772bdc named under Status. The counts are those of ``build/coverage/cover_points.yml``, which sums the databases of the 106 layout-size top-level tests, and ``python3 dv/top/cover_report.py build/coverage/sim`` prints them again bin by bin. The full-size tests are not part of ``make coverage``, so they add no hits, and a failing test writes no database. The run reported exactly the 41 points below and hit all 318 of their bins. Three bins were hit once: ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case``, both by ``test_regulator_throttles_beside_hits``, and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples after it has checked the responses, the applied flip and the logged events. Two were hit twice: ``write_back_buffer_full`` of ``top.replay.condition``, once by ``test_write_back_buffer_full`` and once by ``test_dirty_evictions_in_flight``, and ``unchanged`` of ``top.power.change``, by ``test_all_features_layout[11]`` and ``test_all_features_full_table_layout`` (seed 21).
 
 .. list-table::
    :header-rows: 1
@@ -1640,7 +1640,7 @@ Row 23 sets the reset value of ``trk_wsent_q`` in ``kn_mem_trk`` to all ones. Ev
 Performance
 ===========
 
-The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation``) with the rest of the top-level tests under ``make test``, or alone with ``pytest -m top dv/top/test_perf.py``. Each prints its figure and writes it to ``build/<test>/figures.json``. A missed target fails the test. The figures of the last run are in README, "Measured results", with the full-size measurements of ``make test-full``.
+The measurements run in ``dv/top/test_perf.py`` (and ``test_partition_isolation``) with the rest of the top-level tests under ``make test``, or alone with ``pytest -m top dv/top/test_perf.py``. Each prints its figure and writes it to ``build/<test>/figures.json``. A missed target fails the test. The figures of the last run are in *Knighton-LLC system-level cache*, section "Measured results", with the full-size measurements of ``make test-full``.
 
 .. list-table::
    :header-rows: 1
@@ -1703,7 +1703,7 @@ The RTL and tests of commit f772bdc are the current ones, except that later comm
      - passed in 37 min 36 s. ``make test``: 451 tests in 1,509 s, all passed. ``make formal``: all nine tasks. ``make mutants-ci``: 27 of the 30 rows killed, row 23 proved equivalent, rows 8 and 9 left to their waivers. ``make coverage``: 96.4% of the lines (3,908 of 4,053) and 96.8% of the branches (1,607 of 1,660) against 90%, and every one of the 318 bins of the 41 cover points hit, merged from 106 top-level databases. The test results in the tables under Tests and the cover-point counts under Cover points are those of this run
    * - ``make test-full``, its pytest selection in two parts on one model build
      - 57b35af
-     - all 11 full-size tests passed. Their figures are in README, "Measured results"
+     - all 11 full-size tests passed. Their figures are in *Knighton-LLC system-level cache*, section "Measured results"
    * - ``make gls-top``
      - 96c09ec
      - passed (*Synthesis and layout*, section "Gate-level check")
