@@ -342,7 +342,7 @@ acknowledgement lane of the response buffers (``WIDTH`` of the
 acknowledgement entry, where the default is the read-line lane).
 
 The blocks and the modules each holds are listed with their results in
-README, "Layout blocks". Every module of the layout build with cells lies in exactly one
+*Knighton-LLC system-level cache*, section "Layout blocks". Every module of the layout build with cells lies in exactly one
 block, except the logic of each parent outside its blocks, below. The cell
 counts are those of the flow's Yosys step at the layout size with the
 parent's blocks as black boxes (``SYNTH_BLACKBOXES``) and the rest mapped
@@ -1005,7 +1005,8 @@ Synthesis figures come from ``kn_synth_timing.rpt`` at the slow corner, before
 placement and without wire load, so high-fanout nets are still unbuffered and
 the slack is only a guide. Cells include macros, and the area is standard
 cells plus macros. The cells, synthesis slack and layout results of every
-layout block are given once, in README, "Layout blocks".
+layout block are given once, in *Knighton-LLC system-level cache*, section
+"Layout blocks".
 
 .. list-table:: Synthesis of the units at the layout size
    :header-rows: 1
@@ -1157,8 +1158,7 @@ figures of every other unit are of older RTL and are not given.
 
 "Alone" is the unit's own run with the common port budgets, and "in kn_top"
 the worst endpoint of the unit's instance in the ``kn_top`` runs ("above"
-where the run reports no path under that figure). At the full size the worst
-The full-size read-line lane of
+where the run reports no path under that figure). The full-size read-line lane of
 ``kn_dist_rsp`` holds sixteen slice RAMs of 40 x 521 bits, and its read row is
 an AND-OR of the grant one-hot, because a row encoded from the grant after
 both arbiters does not meet the clock.
@@ -1189,18 +1189,19 @@ these figures.
      - 10 min, 3.6 GB
      - 26 min, 7.8 GB
 
-The two full-size misses are on paths that the RTL no longer has: the way-off
-vector is now a register of ``kn_tp_array``, and the reorder buffer starts
+Neither path that missed at the full size is in the current RTL. The way-off
+vector is a register of ``kn_tp_array``, and the reorder buffer starts
 bursts from registered candidates (*Knighton-LLC design review*, sections
 "Timing of the way power-down path" and "Timing of the reorder buffer start
-path"). The layout-size run of 1499db1 already has both changes. Buffering
+path"). The RTL of the layout-size run of 1499db1 has both. Buffering
 here knows no wire lengths, so the buffered slack is an upper bound for what
 layout can reach.
 
 Open issues
 ~~~~~~~~~~~
 
-The state of every block is in README, "Layout blocks". The blocks that are
+The state of every block is in *Knighton-LLC system-level cache*, section
+"Layout blocks". The blocks that are
 not signed off on their current RTL are these.
 
 * ``kn_data_bank`` was stopped in global routing with congestion iterations on
