@@ -56,7 +56,7 @@ A burst whose first line waits in the ROB starts from one of three candidates, a
 
 The finish of a burst reads its link field and registers the successor. In the next cycle the successor counts as the head of its ID through that register, for the candidates, the arbiter and the bypass, and its head bit is set from the register at the end of that cycle. A stream of single-line reads on one ID therefore still leaves one burst per cycle, through the bypass or through the successor. For example, with bursts A and B of ID 3 waiting in the ROB, A starts in cycle 10 and finishes there, B is registered as the successor and starts in cycle 11, and its head bit is never set at all.
 
-This keeps the 128-slot round robin and the link read off the path into the head bits. The path used to run from the incomplete burst through the arbiter, the start and finish slots and the link field into ``head_q`` (*Synthesis and layout*, "Timing kn_top"). Now the arbiter ends at the pick register, the link read at the successor register, and the start takes registered candidates. The cost is one cycle in two rare cases, both away from the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. The unloaded read hit still goes through the bypass, and the later beats of a burst do not wait for the arbiter.
+This keeps the 128-slot round robin and the link read off the path into the head bits. Without the registered candidates that path would run from the incomplete burst through the arbiter, the start and finish slots and the link field into ``head_q`` (*Knighton-LLC design review*, "Timing of the reorder buffer start path"). With them the arbiter ends at the pick register, the link read at the successor register, and the start takes registered candidates. The cost is one cycle in two rare cases, both away from the hit path. A burst that becomes eligible when its last line request gets its slot, and a burst answered at the port, wait one cycle for the arbiter when no other burst is waiting. The unloaded read hit still goes through the bypass, and the later beats of a burst do not wait for the arbiter.
 
 The ROB lines are a 1R1W RAM of 128 x 514 bits, the line data with its RRESP, written when the line arrives and read when a beat from it is issued. Its read register is the R data and RRESP register, and a line that goes through the bypass takes its data and RRESP from a register of its own. The burst descriptors (128 x 44 bits: the ARID, the beat length and the slot of each beat, written with the last line request and read when the burst starts) are a second 1R1W RAM. The atomic results of the tracker (64 x 64 bits) are a 1R1W RAM too, written by the acknowledgement and read when the B is selected. At 4,096 bits it exactly fills one fakeregfile macro, which the ASAP7 RAM wrapper uses from that size on. The other per-slot tables stay in flops because they are read in the cycle they are needed. The ROB's ID-or-link fields (128 x 8 bits) feed the tail compare and are read when a burst finishes, so that its successor is registered in that cycle. A RAM read there would leave a one-cycle gap between two bursts of one ID, which halves a stream of single-line reads on one ID.
 
@@ -69,7 +69,7 @@ The response buffers sit in ``kn_dist_rsp``, one instance for the data lane and 
 
 Every cycle each port picks, round-robin, one slice that holds or is just delivering an entry for it, and each slice grants one of the ports that picked it, also round-robin. A port moves its pointer only when its pick is granted, so two ports that picked the same slice try different slices next time. A port therefore takes at most one entry per cycle and a slice RAM is read at most once. The bound checker ``kn_dist_rsp_chk`` asserts both, and that an entry is granted within 16 x 10 + 12 cycles at the full size.
 
-An entry is taken out of a pair in arrival order. Every arriving flit is first registered in the write register of its slice, and a flit that stays in the buffer is written into the RAM from that register in the next cycle, at the pair's write pointer. The RAM pins thus see only the unit's own flops and none of the port timing. This matters in layout, because the macros sit on a later branch of the clock tree than the flops that launch the flits, and a flit taken straight from the port failed hold at the macro data pins (*Synthesis and layout*, "Results"). A flit that arrives for a pair with nothing stored can be granted in its arrival cycle. It then skips the RAM and is delivered from the write register, so the unloaded hit path has the same length as with a flop buffer. A pair that was empty can also be granted in the cycle after its flit arrived, while that flit's write is still pending, and the RAM would then return the row's old contents. We recognize that grant by its read row matching the pending write row, and deliver the entry from a copy of the write register that is taken whenever a write is pending. For example, slice 0 delivers a flit for port 1 in cycle 20 while port 1 takes a line from slice 1. In cycle 21 port 1 picks slice 0, the flit is written into the RAM, and the entry leaves in cycle 22 from the copy. A granted entry reaches its port one cycle after the grant, from the write register, its copy or the RAM output, and the credit goes back to the slice one cycle later. The credit is delayed on purpose so that the credit loop stays at 4 cycles, the depth of the buffers.
+An entry is taken out of a pair in arrival order. Every arriving flit is first registered in the write register of its slice, and a flit that stays in the buffer is written into the RAM from that register in the next cycle, at the pair's write pointer. The RAM pins thus see only the unit's own flops and none of the port timing. This matters in layout, because the macros sit on a later branch of the clock tree than the flops that launch the flits, so a flit taken straight from the port would fail hold at the macro data pins. A flit that arrives for a pair with nothing stored can be granted in its arrival cycle. It then skips the RAM and is delivered from the write register, so the unloaded hit path has the same length as with a flop buffer. A pair that was empty can also be granted in the cycle after its flit arrived, while that flit's write is still pending, and the RAM would then return the row's old contents. We recognize that grant by its read row matching the pending write row, and deliver the entry from a copy of the write register that is taken whenever a write is pending. For example, slice 0 delivers a flit for port 1 in cycle 20 while port 1 takes a line from slice 1. In cycle 21 port 1 picks slice 0, the flit is written into the RAM, and the entry leaves in cycle 22 from the copy. A granted entry reaches its port one cycle after the grant, from the write register, its copy or the RAM output, and the credit goes back to the slice one cycle later. The credit is delayed on purpose so that the credit loop stays at 4 cycles, the depth of the buffers.
 
 The request network carries headers on one lane and write data on another. The header buffers at a slice are its ingress queues, a read FIFO and a write FIFO for each source port. The data of a write, atomic or stash (512 bits and 64 strobes) goes into a two-line data buffer for that port at the slice. When ingress picks the request, its line is copied into the slice's 32-line write-data buffer (WDB) and the data credit goes back. Two lines per port are less than a credit round trip, so one port can only write one slice at half a line per cycle, but several ports together still give the slice one write per cycle. Because only the pick writes it, the WDB has a single writer and can be a RAM.
 
@@ -121,9 +121,9 @@ T3 must see the effect of every older operation. The tables looked up in T2 do n
 
 T2 also prepares the parts of the decision that do not depend on the T4 correction and registers them for T3 as one record (``kn_tp_prep_t``). This record holds the request class, the stash policy, whether the secondary list is full before and after one more append, and the room in the write-back and tracking tables for each case of T3 (an allocation in T4 or not, an entry kept for an older waiter or not). It also holds the walk command and whether the way named by a walk by set and way is in its scope. T3 picks among these flags with the T4 record. It only reads a free count again for the MSHR (see below) and compares a scope again when the operation in T4 writes the named way. The walk command is read in T2, which is safe because ``kn_maint`` holds it from before the first walk operation until the last one has committed. The exclusive check is cut the same way. The T2 lookup applies the update then in the T4 slot, and T3 applies only the update in T4. A pair holds at most one monitor, because a set reuses the pair's own entry, so the entry that a set takes is the pair's entry when there is one and otherwise the first free or the oldest entry, which is found from flops. With this split the T3 cycle reads registered inputs apart from the MSHR free count and the response FIFO counts, and the longest T3 path is the victim choice followed by the decision.
 
-The ways a victim may come from are also found in T2 and registered: allowed for allocation, powered and rewritten, and not pending, where pending includes the allocation of the operation then in T4. In T3 only the way that the operation now in T4 allocates is removed. The power-down mask and the pending ways therefore no longer feed the victim choice in the T3 cycle.
+The ways a victim may come from are also found in T2 and registered: allowed for allocation, powered and rewritten, and not pending, where pending includes the allocation of the operation then in T4. In T3 only the way that the operation now in T4 allocates is removed. The power-down mask and the pending ways therefore do not feed the victim choice in the T3 cycle.
 
-The MSHR free count is the one exception to the T2 lookups. T3 reads it in its own cycle and subtracts the allocation in T4, because an entry that retires while a woken miss is in T2 or T3 must be available to that miss on its first pass. The count that ``kn_mshr`` gives T3 already includes an entry that a good merge result retires in that same cycle, because the entry is free for the T4 of the next cycle. Retirements after a failed fill, those that wait their turn behind another retirement, and those of an entry that is held for a tag repair or whose set is in T2 show up one cycle later or more. Without the early count, a miss that reached T3 in the cycle of a retirement replayed even though its T4 would have found the entry free, and with hits mixed into a miss stream this added more than a cycle to the average MSHR reuse period.
+The MSHR free count is the one exception to the T2 lookups. T3 reads it in its own cycle and subtracts the allocation in T4, because an entry that retires while a woken miss is in T2 or T3 must be available to that miss on its first pass. The count that ``kn_mshr`` gives T3 already includes an entry that a good merge result retires in that same cycle, because the entry is free for the T4 of the next cycle. Retirements after a failed fill, those that wait their turn behind another retirement, and those of an entry that is held for a tag repair or whose set is in T2 show up one cycle later or more. Without the early count, a miss that reaches T3 in the cycle of a retirement would replay even though its T4 finds the entry free, and with hits mixed into a miss stream this adds more than a cycle to the average MSHR reuse period.
 
 Replay
 ------
@@ -136,7 +136,7 @@ The pipeline never stalls for a hazard. The operation is replayed instead. It le
 4. A resource freed while replayed operations wait for it (an MSHR, a secondary slot, a write-back entry) is held for the oldest of them, so a replay cannot starve.
 5. Every event that a replay waits for is produced outside the tag pipeline, so a replay cannot deadlock.
 
-A queue entry is ready when it has been woken and no older entry for its line is in the queue. The queue never compares ages. When an entry is pushed, it records in two matrices which of the other entries are older and which of those have its line. A new operation is younger than every entry, because every entry was picked before it. A replayed operation keeps its slot from the pick until T4, where it either commits and frees the slot or goes back into the same slot with its matrix rows unchanged, so it stays ahead of the younger operations to its line however long it waits. While it is in the pipe its slot still holds back the younger entries of its line, and the T2 lookup of rule 2 counts it, so a new operation to its line that is picked shortly before or after it replays. For example, a read that waits 2,100 picks behind a full secondary list still commits before a write to its line that was picked after them. Without the kept slot, a second replay put the older operation at the tail behind a younger one that could then commit first.
+A queue entry is ready when it has been woken and no older entry for its line is in the queue. The queue never compares ages. When an entry is pushed, it records in two matrices which of the other entries are older and which of those have its line. A new operation is younger than every entry, because every entry was picked before it. A replayed operation keeps its slot from the pick until T4, where it either commits and frees the slot or goes back into the same slot with its matrix rows unchanged, so it stays ahead of the younger operations to its line however long it waits. While it is in the pipe its slot still holds back the younger entries of its line, and the T2 lookup of rule 2 counts it, so a new operation to its line that is picked shortly before or after it replays. For example, a read that waits 2,100 picks behind a full secondary list still commits before a write to its line that was picked after them. Without the kept slot, a second replay would put the older operation at the tail behind a younger one that could then commit first.
 
 The pick has an age limit. An entry keeps its age through every replay, and an older entry that is pushed back and woken in its push cycle is ready again five cycles after its pick. Five such entries could take every pick and keep a younger woken entry waiting for as long as they replay. To avoid this, each slot counts the pops of other entries while its entry is ready, and the count restarts when the entry is popped or stops being ready. At 16 passes the entry is starved, and while any entry is starved only the starved entries are offered, oldest first. Only ready entries are ever offered, so line order is kept as before. The starved flags and their OR are flops, written from the readiness that each entry will have in the next cycle. A starved entry is therefore always ready, the pick is never empty while an entry is ready, and the pick path gains only a mask in front of the oldest-ready logic.
 
@@ -153,9 +153,9 @@ Misses, fills and evictions
 
 A miss that allocates chooses its victim in T3 and writes the new tag in T4, already marked clean or dirty as the operation will leave it. Its MSHR keeps the line pending until the fill has been written to the data bank. Every later operation on a pending line becomes a secondary of the MSHR (at most 8, kept in arrival order). A write appended to an allocating MSHR marks the pending way dirty. Victim choice leaves out ways holding a pending line, which T2 finds with a set match on the MSHR table. A dirty victim gets a write-back entry and its data is read from the bank in T5, and the fill is written to that way only after that read.
 
-``kn_mshr`` has 64 entries with a line CAM, and the entry index is the memory ARID. A secondary is appended in T4 against the entry state of that same cycle, and the fill merge accepts an append from that cycle before it closes the list, so no secondary can be added after the walk. When the fill arrives, the merge in ``kn_data`` walks the secondaries in order, one per cycle. A write merges its bytes from the WDB, a read is answered with the line as merged so far, and an atomic runs the ALU. The merged line is written to the bank with fresh ECC, and the entry retires only after that write, so a younger hit can never read the bank before the fill. ``kn_mshr`` keeps up to 4 closed lists waiting for the merge. ``kn_data`` may start the next merge in the cycle that pops the last element of the previous list, and merge results retire entries in the order in which their lists closed. The merge takes a fill when the fill queue has a slot for every walk not yet pushed into it. A slot whose line retires in that cycle counts as free, since the new walk pushes its line two cycles later at the earliest. Counted a cycle later, the queue filled whenever hits delayed a fill write by a cycle, and the merge then held back R beats. This overlap is what lets fills reach 0.70 lines per cycle.
+``kn_mshr`` has 64 entries with a line CAM, and the entry index is the memory ARID. A secondary is appended in T4 against the entry state of that same cycle, and the fill merge accepts an append from that cycle before it closes the list, so no secondary can be added after the walk. When the fill arrives, the merge in ``kn_data`` walks the secondaries in order, one per cycle. A write merges its bytes from the WDB, a read is answered with the line as merged so far, and an atomic runs the ALU. The merged line is written to the bank with fresh ECC, and the entry retires only after that write, so a younger hit can never read the bank before the fill. ``kn_mshr`` keeps up to 4 closed lists waiting for the merge. ``kn_data`` may start the next merge in the cycle that pops the last element of the previous list, and merge results retire entries in the order in which their lists closed. The merge takes a fill when the fill queue has a slot for every walk not yet pushed into it. A slot whose line retires in that cycle counts as free, since the new walk pushes its line two cycles later at the earliest. Counted a cycle later, the queue would fill whenever hits delay a fill write by a cycle, and the merge would then hold back R beats. This overlap is what lets fills reach 0.70 lines per cycle.
 
-The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), written by the allocation or the append of T4 and read by the walk, one element per cycle. An element appended in the cycle in which the walk wants it bypasses the RAM. The record fields that are searched stay in flops. Every entry compares its line with the T2 lookup in every cycle, and its set with the set of the same lookup a cycle earlier, when the operation is in T1. That set match is taken against the table as it will stand at the start of T2 (the allocation of T4 included, the retirements of that cycle removed) and registered, so it equals a T2 compare and keeps the compare off the repair path. The lookup returns the no-allocate and write-reservation flags of the hit, the pending ways of the set and one repair record. The tag pipeline names its uncorrectable ways in the same cycle, and the record is the tag, partition, stash bit and way of the lowest of them that is pending. We return only what the tag pipeline needs to repair that way and leave the other record fields zero. With one record per lookup the select is a single 64:1 multiplexer. A record for each of the sixteen ways took sixteen of them, more than half of the unit's cells at the layout size. The same lookup holds every entry of the set whose way it names, so that the entry does not retire before its rebuilt tag is written (see ECC). The readers that take one entry by its index get the record from RAM instead. Each of them has its own copy of the allocation record, a 1R1W RAM of 64 entries written by the allocation in T4, and reads it a cycle before it needs the fields:
+The secondary lists live in one 512 x 41-bit 1R1W RAM (8 slots per entry), written by the allocation or the append of T4 and read by the walk, one element per cycle. An element appended in the cycle in which the walk wants it bypasses the RAM. The record fields that are searched stay in flops. Every entry compares its line with the T2 lookup in every cycle, and its set with the set of the same lookup a cycle earlier, when the operation is in T1. That set match is taken against the table as it will stand at the start of T2 (the allocation of T4 included, the retirements of that cycle removed) and registered, so it equals a T2 compare and keeps the compare off the repair path. The lookup returns the no-allocate and write-reservation flags of the hit, the pending ways of the set and one repair record. The tag pipeline names its uncorrectable ways in the same cycle, and the record is the tag, partition, stash bit and way of the lowest of them that is pending. We return only what the tag pipeline needs to repair that way and leave the other record fields zero. With one record per lookup the select is a single 64:1 multiplexer. A record for each of the sixteen ways would take sixteen of them, more than half of the unit's cells at the layout size. The same lookup holds every entry of the set whose way it names, so that the entry does not retire before its rebuilt tag is written (see ECC). The readers that take one entry by its index get the record from RAM instead. Each of them has its own copy of the allocation record, a 1R1W RAM of 64 entries written by the allocation in T4, and reads it a cycle before it needs the fields:
 
 .. list-table:: Record copies
    :header-rows: 1
@@ -279,7 +279,7 @@ A lost way must leave the counters by what it really held, but any of its valid,
 
 ``kn_mshr`` holds back the retirement of every entry whose way a T2 lookup names as uncorrectable, until the tag pipe writes that way's rebuilt tag in T4. The tag pipe follows the rebuilt way of each pass to T4 and tells ``kn_mshr`` when its tag write is made, and ``kn_mshr`` follows the entry of the record it returned to the same T4 and releases it there. An entry that is left over for a later pass, or rebuilt by a pass that is then held by the event FIFO, therefore stays pending until a pass writes it back, and that pass rebuilds it from the record. A lookup that names the way again holds the entry anew, and a lookup in the very cycle in which the entry could retire blocks that retirement. The hold cannot deadlock. The rebuilt way is written in T4 whatever the outcome of the pass (only a pass held by the event FIFO writes nothing, and it waits for the error log and not for an MSHR), and the operation that left the way over is replayed at once. If that operation waits behind an older queued operation of its line that in turn waits for the held MSHR to retire, the backstop of the replay queue wakes the older one, whose own lookup rebuilds the way. That case stays on the backstop, because taking it off would need a new wake event from ``kn_mshr`` into the replay queue of ``kn_tagpipe``, or a repair operation that the MSHR injects like its fill-error invalidation, and neither is a small change.
 
-A hold is released only by the repair write of the allocation that it holds. ``kn_mshr_cam`` registers the ways that a T2 lookup names and matches them against the entries of the set in T3, where the match blocks retirement and sets the hold. While the lookup itself is in T2, every entry of its set is kept from retiring if the lookup names any pending way. A write releases the hold together with the namings of the passes behind it, because a pass whose T3 takes the T4 write of the pass ahead writes nothing itself, and its naming would otherwise hold the entry for good. The entry can therefore retire while a younger record of it is still in T3. It is free from the next cycle, when that record is in T4, and the only operation that can allocate it in that cycle is the record's own. For example, when a hit on the held line and a miss of another line of the set look the set up in cycles c and c + 1, the first write releases the entry in cycle c + 2 and the entry retires, and the miss allocates it again in its T4 in cycle c + 3 while carrying the record of the earlier allocation. A release in the cycle of an allocation of its entry is dropped, so that write leaves the new allocation alone. Registering the named ways also keeps the per-entry way select off the named-way input, whose fan-out to the 64 entries lay on the path to the repair record. ``kn_mshr_chk`` counts the allocations of every entry, follows the allocation of each record to T4, and asserts at every release that the record's allocation is still the entry's own.
+A hold is released only by the repair write of the allocation that it holds. ``kn_mshr_cam`` registers the ways that a T2 lookup names and matches them against the entries of the set in T3, where the match blocks retirement and sets the hold. While the lookup itself is in T2, every entry of its set is kept from retiring if the lookup names any pending way. A write releases the hold together with the namings of the passes behind it, because a pass whose T3 takes the T4 write of the pass ahead writes nothing itself, and its naming would otherwise hold the entry for good. The entry can therefore retire while a younger record of it is still in T3. It is free from the next cycle, when that record is in T4, and the only operation that can allocate it in that cycle is the record's own. For example, when a hit on the held line and a miss of another line of the set look the set up in cycles c and c + 1, the first write releases the entry in cycle c + 2 and the entry retires, and the miss allocates it again in its T4 in cycle c + 3 while carrying the record of the earlier allocation. A release in the cycle of an allocation of its entry is dropped, so that write leaves the new allocation alone. Registering the named ways also keeps the per-entry way select off the named-way input, whose fan-out to the 64 entries would otherwise lie on the path to the repair record. ``kn_mshr_chk`` counts the allocations of every entry, follows the allocation of each record to T4, and asserts at every release that the record's allocation is still the entry's own.
 
 The tag of a pending way can still be lost. When it turns uncorrectable and no lookup of its set runs before its MSHR retires, the way is no longer pending at the next lookup, which invalidates it with any merged writes. Closing this would need a tag check at every fill or retirement, and each of them would take a pick slot.
 
@@ -294,9 +294,9 @@ The request policy table is in the interface specification. ``kn_repl`` keeps 2-
 
 Each slice holds a copy of the 64-entry partition table. ``kn_repl`` keeps the way mask and capacity quota in a small 1R1W RAM, addressed at the pick like the tag RAMs and read out in T1, and every stash quota in flops beside its stash occupancy counter (see Stashing). ``kn_regulator`` keeps the regulator rate, burst and enable. ``kn_csr`` broadcasts a table write to every slice in the cycle in which PREADY is high, after one wait state. ``kn_repl`` takes every broadcast in that cycle, and ``kn_regulator`` only those of a PART_REGULATOR write.
 
-The hit and miss counts of a partition share a 96-bit row of a 64-entry RAM. The row of the operation in T4 is read in T4 and written back incremented in T5, and a second copy of the RAM, written alongside, answers the status bus. A read returns the old row when that row is written in the same cycle, so the last write is kept and forwarded to the next update and to a status answer for its partition. A status read therefore sees every count committed before the request, as it did when the counters were flops. Both copies are written to zero, one row per cycle, in the first 64 cycles after reset, within the tag initialization. The occupancy and stash occupancy counters stay in flops. One operation can change three partitions at once (its own allocation, its victim and a way lost to a tag error), so a RAM version needs three single-writer parts per counter, each read twice per cycle. At 64 x 16 bits each part stays below the macro size and would be built from flops anyway, with more cells than the 64 counters. The memory-byte counters are in ``kn_mem``.
+The hit and miss counts of a partition share a 96-bit row of a 64-entry RAM. The row of the operation in T4 is read in T4 and written back incremented in T5, and a second copy of the RAM, written alongside, answers the status bus. A read returns the old row when that row is written in the same cycle, so the last write is kept and forwarded to the next update and to a status answer for its partition. A status read therefore sees every count committed before the request. Both copies are written to zero, one row per cycle, in the first 64 cycles after reset, within the tag initialization. The occupancy and stash occupancy counters stay in flops. One operation can change three partitions at once (its own allocation, its victim and a way lost to a tag error), so a RAM version needs three single-writer parts per counter, each read twice per cycle. At 64 x 16 bits each part stays below the macro size and would be built from flops anyway, with more cells than the 64 counters. The memory-byte counters are in ``kn_mem``.
 
-Quota enforcement needs one rule the original plan lacked. A partition at its quota may only replace its own lines, and replacing one with another does not lower its occupancy, so a lowered quota or a moved mask could leave a partition stuck with lines it can never shed. We therefore let a miss of a partition that is above its quota, or at its quota with none of its lines among the candidates but some in other ways of the set, evict one of its own lines in the set and then be served without allocation. The lowest own line outside the mask goes first, then the lowest inside it, with no aging. A write or atomic served without allocation in that case evicts only a clean own line, because an operation allocates at most one memory write and its write-around already takes it. Occupancy falls by one on each such miss until it reaches the quota.
+Quota enforcement needs one more rule. A partition at its quota may only replace its own lines, and replacing one with another does not lower its occupancy, so a lowered quota or a moved mask could leave a partition stuck with lines it can never shed. We therefore let a miss of a partition that is above its quota, or at its quota with none of its lines among the candidates but some in other ways of the set, evict one of its own lines in the set and then be served without allocation. The lowest own line outside the mask goes first, then the lowest inside it, with no aging. A write or atomic served without allocation in that case evicts only a clean own line, because an operation allocates at most one memory write and its write-around already takes it. Occupancy falls by one on each such miss until it reaches the quota.
 
 Stashing
 ========
@@ -456,4 +456,4 @@ RAMs
      - chosen by the designers
      - RAM wrapper where one writer per cycle is enough
 
-Every RAM sits behind ``kn_ram_1rw`` or ``kn_ram_1r1w``. The simulation build uses behavioral models, and the ASAP7 build tiles the platform's fakeram (1RW, no write mask) and fakeregfile (1R1W) macros. The layout build is about 2 x 150,000 cells plus macros, more than one layout run can handle, so ``make pnr`` lays it out unit by unit from one config and SDC with each unit kept under about 40,000 cells. Full-size synthesis keeps the hierarchy so that ``kn_slice`` is synthesized once. Yosys needs more memory than the build machine has to elaborate the full-size top, so the elaboration check runs at the layout size.
+Every RAM sits behind ``kn_ram_1rw`` or ``kn_ram_1r1w``. The simulation build uses behavioral models, and the ASAP7 build tiles the platform's fakeram (1RW, no write mask) and fakeregfile (1R1W) macros. The layout build is about 2 x 150,000 cells plus macros, more than one layout run can handle, so ``make pnr`` lays it out unit by unit from one config and SDC with each unit kept under about 40,000 cells. Full-size synthesis keeps the hierarchy so that ``kn_slice`` is synthesized once. Yosys needs more memory than the build machine has to elaborate the full-size top flat, so the elaboration check reads the whole design flattened at the layout size, and at the full size reads ``kn_slice`` once on its own and ``kn_top`` with the sixteen slices as black boxes.
