@@ -411,7 +411,7 @@ This meets the limit of 14 cycles with no margin, so no unit may add a cycle to 
 Throughput
 ----------
 
-A hit uses one tag-pipeline slot and one bank access, and the four banks also carry fills and victim reads. A miss uses one tag-pipeline slot, because fills do not enter the pipe. To sustain 0.70 misses per cycle with 64 MSHRs, each entry must be allocated again within 64 / 0.70 = 91 cycles of its previous allocation, including the re-entry of the miss waiting for it. With an 80-cycle memory that leaves 11 cycles for the slice, which is why a waiting miss is woken when the fill arrives. The mshr unit test measures 90 cycles at full load with an 80-cycle memory. With every victim dirty at 0.50 misses per cycle, about 0.50 x 90 = 45 writes wait for their B, within the 64-entry tracking table, while each write-back data entry is held for only a few cycles.
+A hit uses one tag-pipeline slot and one bank access, and the four banks also carry fills and victim reads. A miss uses one tag-pipeline slot, because fills do not enter the pipe. To sustain 0.70 misses per cycle with 64 MSHRs, each entry must be allocated again within 64 / 0.70 = 91 cycles of its previous allocation, including the re-entry of the miss waiting for it. With an 80-cycle memory that leaves 11 cycles for the slice, which is why a waiting miss is woken when the fill arrives. The mshr unit test (``test_mshr_mem[test_reuse_period]``) measures 90 cycles at full load with an 80-cycle memory (*Knighton-LLC system-level cache*, section "Measured results", which names the make target and commit). With every victim dirty at 0.50 misses per cycle, about 0.50 x 90 = 45 writes wait for their B, within the 64-entry tracking table, while each write-back data entry is held for only a few cycles.
 
 For the 2:1 hit mix, a partial write costs two bank accesses, so the four banks see about (2/3 x 1 + 1/3 x 2) / 4 = 0.33 accesses per bank per cycle at one operation per cycle, leaving room for fills.
 
