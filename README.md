@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests passed on commit 57b35af (`make test-full`) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built. CI runs the tests at the layout size (2 ports, 2 slices) and lints and elaborates the full size, whose model builds with kn_slice compiled once. The eleven full-size tests passed on commit 57b35af (`make test-full`). |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage and a bank row register, read-modify-write row locks, 8-entry response FIFOs | built and tested |
@@ -64,7 +64,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 (3c0f9e9) | not run | | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 (3c0f9e9) | signed off, 8100042 | 808.9 / 1,241.8 | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
 | `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 (3c0f9e9) | signed off, 8100042 | 782.5 / 1,242.6 | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | not signed off: global routing converged, f32cfd4, setup estimate 19.9 ps at WC; detailed routing stopped at 10% of its first pass for memory | not reached | not reached | | 53 min to global routing, 1.4 GB; 7.9 GB at 10% of detailed routing |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | not signed off. Global routing converged on f32cfd4 with a setup estimate of 19.9 ps at WC, and detailed routing was stopped for memory at 10% of its first pass. | not reached | not reached | | 53 min to global routing, 1.4 GB, and 7.9 GB at 10% of detailed routing |
 | `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 (0596c0b) | not run on the current RTL | | | | |
 | `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 (0596c0b) | signed off, 6573b7c, M2-M7, common budgets | 547.8 / 764.6 | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
 | `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 (0596c0b) | signed off, 05765c7, M2-M7, common budgets | 313.9 / 649.6 | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
@@ -127,7 +127,7 @@ Behaviour that *Knighton-LLC interface* allows, and costs
 - A deferred exclusive monitor set borrows the T2 monitor compares of its cycle, so the operation then in T2 replays if it needs a monitor, and the least recently set monitor can differ once all 64 are in use.
 - A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid.
 - A pending way repaired from its MSHR after an uncorrectable tag error is always written back dirty, so a read miss with no merged write costs one unneeded write-back.
-- The line address of data error records rides with every data operation through the bank queues and stages; its tag bits alone take 1,156 flops at the layout size.
+- The line address of data error records rides with every data operation through the bank queues and stages, and its tag bits alone take 1,156 flops at the layout size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops, because one commit can change three partitions and a RAM version needs three single-writer parts per counter.
 - A stash hit is charged to the stash quota of the line's partition, so kn_repl keeps the 64 stash quotas of a slice in flops and compares every partition's stash occupancy with its quota in T3. That costs kn_repl about 11,700 cells at the layout size (`make synth UNIT=kn_repl SIZE=layout`: 36,853 cells on commit c225c0b, 25,109 on commit 8704374 with the stash quotas in the partition RAM). A stash in flight during a partition table write may be decided with either stash quota.
 - The bank read row is registered in kn_data_bank and checked a cycle later, so the unloaded read hit takes 14 cycles, the limit, with no cycle to spare (`test_hit_latency`).
@@ -162,20 +162,20 @@ It runs `lint`, `test`, `elab`, `formal`, `mutants-ci` and `coverage` in that or
 
 | target | what it checks |
 | --- | --- |
-| `lint` | Verible format and lint over rtl/, then Verilator `-Wall` and slang on every build listed in the Makefile, side by side (`LINT_JOBS`, default one per core); waivers are in rtl/lint_waivers.vlt, in rtl/lint_waivers_checkers.vlt for the builds with bound checkers, or inline, each with its reason; a shipped build with checkers is also linted by Verilator without them and their waivers, so that a synchronous use of the reset in the design fails |
-| `test` | every pytest test under dv/ except those marked `full`, in parallel (`TEST_JOBS`, default one per core), the longest first by the previous run's timing log (CPU seconds of every build and run in build/coverage/sim/cpu_times.jsonl), from random initial state with assertions on, on models built with Verilator line coverage so that `coverage` needs no second run; the top-level tests run at the layout size; tests marked xfail are known issues |
-| `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net; the whole design is read flattened at the layout size, and at the full size kn_slice is read once on its own and kn_top with the sixteen slices as black boxes; the builds run side by side |
+| `lint` | Verible format and lint over rtl/, then Verilator `-Wall` and slang on every build listed in the Makefile, side by side (`LINT_JOBS`, default one per core). Waivers are in rtl/lint_waivers.vlt, in rtl/lint_waivers_checkers.vlt for the builds with bound checkers, or inline, each with its reason. A shipped build with checkers is also linted by Verilator without them and their waivers, so that a synchronous use of the reset in the design fails. |
+| `test` | every pytest test under dv/ except those marked `full`, in parallel (`TEST_JOBS`, default one per core), the longest first by the previous run's timing log (CPU seconds of every build and run in build/coverage/sim/cpu_times.jsonl), from random initial state with assertions on, on models built with Verilator line coverage so that `coverage` needs no second run. The top-level tests run at the layout size, and a test marked xfail is a known issue. |
+| `elab` | Yosys reads each build, side by side, and fails on a latch, a combinational loop, or an undriven or multiply driven net. The whole design is read flattened at the layout size, and at the full size kn_slice is read once on its own and kn_top with the sixteen slices as black boxes. |
 | `mutants-ci` | the mutant rows of the units listed in dv/mutants_enabled.txt (every unit) must each be killed by their test or proved equivalent by the eqy or sby proof that their row names, `MUTANT_JOBS` (default one per core) at a time, the longest first |
-| `coverage` | runs `test` unless it ran in the same make call, then reports on that run: 90% of the lines and of the branches of rtl/, without the bound checkers and the simulation models, and a hit in every bin of every cover point of the test plan; report in build/coverage/report.txt |
-| `test-full` | the top-level tests marked `full` at the full size (10 ports, 16 slices of 2,048 sets), one at a time (`FULL_JOBS=1`), on a model with kn_slice as a Verilator hierarchical block; not part of CI, because the model takes more than half an hour to build |
+| `coverage` | runs `test` unless it ran in the same make call, then reports on that run: 90% of the lines and of the branches of rtl/, without the bound checkers and the simulation models, and a hit in every bin of every cover point of the test plan, with the report in build/coverage/report.txt |
+| `test-full` | the top-level tests marked `full` at the full size (10 ports, 16 slices of 2,048 sets), one at a time (`FULL_JOBS=1`), on a model with kn_slice as a Verilator hierarchical block. It is not part of CI, because the model takes more than half an hour to build. |
 | `mutants` | every row of dv/mutants.tsv |
 | `model` | the Murphi models in model/ (not part of CI) |
-| `synth` | full-size synthesis of kn_top on ASAP7, mapped unit by unit, timed per unit and as a whole (syn/hier_timing.py), then `synth-buffered`; `UNIT=` and `SIZE=layout` synthesize one unit or block; needs the OpenROAD flow scripts in `FLOW_HOME` |
+| `synth` | full-size synthesis of kn_top on ASAP7, mapped unit by unit, timed per unit and as a whole (syn/hier_timing.py), then `synth-buffered`. `UNIT=` and `SIZE=layout` synthesize one unit or block. It needs the OpenROAD flow scripts in `FLOW_HOME`. |
 | `synth-buffered` | the paths between the units of slice 0 and between the parts of kn_dist, with the nets buffered by OpenROAD before placement |
 | `pnr` | layout and sign-off of one block (`UNIT=`) or of every block in turn |
 | `gls` | every block's layout-size netlist in Icarus from X through reset: every control output known |
 | `gls-top` | the top-level smoke test on the layout-size kn_top netlist in Verilator |
 
-The tests at each size are listed in *Knighton-LLC verification plan* (doc/verification.rst), section "Tests". At the layout size CI runs every top-level test; at the full size `make test-full` runs the smoke test of every port to every slice, the first cycle after reset, same-ID bursts over all slices, two slices on one port, 4,500 random bursts, the all-feature test, and the read-hit, hit-mix, miss-stream and read-hit latency measurements. `TEST_JOBS` and `FULL_JOBS` set the number of pytest workers of `test` and `test-full`, `ELAB_JOBS` (default 4) the number of Yosys runs of `elab` side by side, and `FORMAL_JOBS` (default 2) the number of SymbiYosys files of `formal`.
+The tests at each size are listed in *Knighton-LLC verification plan* (doc/verification.rst), section "Tests". At the layout size CI runs every top-level test. At the full size `make test-full` runs the smoke test of every port to every slice, the first cycle after reset, same-ID bursts over all slices, two slices on one port, 4,500 random bursts, the all-feature test, and the read-hit, hit-mix, miss-stream and read-hit latency measurements. `TEST_JOBS` and `FULL_JOBS` set the number of pytest workers of `test` and `test-full`, `ELAB_JOBS` (default 4) the number of Yosys runs of `elab` side by side, and `FORMAL_JOBS` (default 2) the number of SymbiYosys files of `formal`.
 
-`make format` rewrites rtl/ in the house format. A single unit's tests can be run with pytest directly, for example `pytest dv/unit/common`; set `KN_BUILD` to keep their Verilator models out of the repository.
+`make format` rewrites rtl/ in the house format. A single unit's tests can be run with pytest directly, for example `pytest dv/unit/common`. Setting `KN_BUILD` keeps their Verilator models out of the repository.
