@@ -12,13 +12,13 @@ Knighton-LLC is a 32 MiB memory-side cache of sixteen slices with sixteen ways e
            -> kn_mshr / kn_data (4 banks, fill merge) / kn_mem (AXI4 master), kn_maint
 ```
 
-The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives everything seen at the ports and registers, *Knighton-LLC microarchitecture* (doc/architecture.rst) the design, doc/design_review.rst the review findings and their fixes, doc/protocol_models.rst the Murphi models, doc/verification.rst the test plan and doc/physical.rst the synthesis and layout flow. The register header for software is sw/kn_llc_regs.h.
+The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives everything seen at the ports and registers, *Knighton-LLC microarchitecture* (doc/architecture.rst) the design, *Knighton-LLC design review* (doc/design_review.rst) the review findings and their fixes, *Protocol models* (doc/protocol_models.rst) the Murphi models, *Knighton-LLC formal proofs* (doc/formal.rst) the SymbiYosys proofs, *Knighton-LLC verification plan* (doc/verification.rst) the test plan and *Synthesis and layout* (doc/physical.rst) the synthesis and layout flow. The register header for software is sw/kn_llc_regs.h.
 
 ## Features
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built; the tests run at the layout size (2 ports, 2 slices) in CI; the full size is linted and elaborated in CI, and its model builds with kn_slice compiled once; the eleven full-size tests passed on commit 57b35af (`make test-full`) |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built. CI runs the tests at the layout size (2 ports, 2 slices) and lints and elaborates the full size, whose model builds with kn_slice compiled once. The eleven full-size tests passed on commit 57b35af (`make test-full`). |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage and a bank row register, read-modify-write row locks, 8-entry response FIFOs | built and tested |
@@ -31,7 +31,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the `.ci/run` of commit f772bdc, whose RTL is the current one, and the MSHR reuse period from its unit test run alone on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full` on commit 57b35af. The RTL has changed since that run in the four repairs of *Knighton-LLC design review* (cases 10 to 14 of "Found during design"), in kn_repl, kn_tagpipe, kn_data_issue and two checkers, and `make test-full` has not run on the current RTL (known issues). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
+The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the `.ci/run` of commit f772bdc, whose RTL is the current one, and the MSHR reuse period from its unit test run alone on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full` on commit 57b35af. The RTL has changed since that run in kn_repl (*Knighton-LLC design review*, "Victim choice of kn_repl"), in the fixes of cases 9 to 14 of "Found during design" there (kn_data_issue, kn_ingress, kn_csr, kn_maint and kn_tagpipe, with their checkers) and in kn_reset_sync, and `make test-full` has not run on the current RTL (known issues). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
 
 | figure | target | measured | make target, commit |
 | --- | --- | --- | --- |
@@ -64,7 +64,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 (3c0f9e9) | not run | | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 (3c0f9e9) | signed off, 8100042 | 808.9 / 1,241.8 | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
 | `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 (3c0f9e9) | signed off, 8100042 | 782.5 / 1,242.6 | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | not signed off: global routing converged, f32cfd4, setup estimate 19.9 ps at WC; detailed routing stopped at 10% of its first pass for memory | not reached | not reached | | 53 min to global routing, 1.4 GB; 7.9 GB at 10% of detailed routing |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | not signed off. Global routing converged on f32cfd4 with a setup estimate of 19.9 ps at WC, and detailed routing was stopped for memory at 10% of its first pass. | not reached | not reached | | 53 min to global routing, 1.4 GB, and 7.9 GB at 10% of detailed routing |
 | `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 (0596c0b) | not run on the current RTL | | | | |
 | `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 (0596c0b) | signed off, 6573b7c, M2-M7, common budgets | 547.8 / 764.6 | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
 | `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 (0596c0b) | signed off, 05765c7, M2-M7, common budgets | 313.9 / 649.6 | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
@@ -88,11 +88,11 @@ The parents hold logic of their own around their blocks (*Synthesis and layout*,
 
 ## Known issues
 
-Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target and the commit that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Design review* (doc/design_review.rst).
+Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target and the commit that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Knighton-LLC design review* (doc/design_review.rst).
 
 Timing and synthesis
 - `make synth UNIT=kn_top SIZE=layout`, with the `make synth-buffered SIZE=layout` that it runs, has not been run on the current RTL. On commit 1499db1 every path within the slew limit met 2.35 ns and, with the nets between separately mapped units buffered, every path of the design met (*Synthesis and layout*, "Timing of kn_top").
-- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On commit 96c09ec, the last run, every path within the slew limit met, but after buffering the way power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Both paths have since been removed from the RTL and met at the layout size on 1499db1, but no full-size figure of the current RTL exists.
+- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On commit 96c09ec, the last run, every path within the slew limit met, but after buffering the way power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Neither path is in the current RTL, and the paths that replace them met after buffering at the layout size on 1499db1 (*Synthesis and layout*, "Buffered paths between units"), but no full-size figure of the current RTL exists.
 - Each block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<block> SIZE=layout`, commits in "Layout blocks"), except kn_data_issue, which has not been synthesized on its current RTL. The slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit.
 
 Layout
@@ -105,17 +105,17 @@ Layout
 
 Verification
 - `.ci/run` has not been timed on two cores since commit 923dca8, when its 390 tests passed in 3,774 s (63 min) under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, inside the 100-minute limit. On the current RTL it passed on commit f772bdc in 37 min 36 s on eight cores that also carried two layouts (*Knighton-LLC verification plan*, "Status").
-- The full-size tests (`make test-full`) take hours and stay out of CI, because each ends with a clean of all lines, a walk of 32,768 ways per slice (*Knighton-LLC verification plan*, "Sizes"). All 11 passed on commit 57b35af. They have not run on the current RTL, whose repairs changed kn_csr, kn_maint, kn_ingress and kn_tagpipe, because a run takes about three hours here.
+- The full-size tests (`make test-full`) take hours and stay out of CI, because each ends with a clean of all lines, a walk of 32,768 ways per slice (*Knighton-LLC verification plan*, "Sizes"). All 11 passed on commit 57b35af. They have not run on the current RTL, which differs from that commit in kn_repl, kn_data_issue, kn_ingress, kn_csr, kn_maint, kn_tagpipe and kn_reset_sync (section "Measured results"), because a run takes about three hours here.
 - `make model` passes on the current models, but the kn_tagpipe model stays within its 300 s limit only with a core of its own (*Protocol models*).
 - The replay pick has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`, `test_mshr_mem[test_repair_hold_reallocated]`), and `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
 - A way lost to an uncorrectable tag is taken off the counters by a copy of its valid, stash and partition bits under a code of its own. ECC_INJECT cannot reach that copy, so no test places an error in it, and the case of both codewords of one entry uncorrectable (four flipped bits) is untested. In that case no counter is lowered, and the partition counts one line too many until the next reset.
 - The MSHR retirement bound that `kn_mshr_chk` asserts (469 cycles after the fill handshake with 64 entries) allows 4 cycles for each pop of a secondary list. Nothing asserts that allowance: a pop waits for a response FIFO entry, and that FIFO drains only as fast as the response network lets the traffic of other slices to the same port through. The bound was found to rest on it by reading, and no test places a case that exceeds it.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
-- Ten findings of *Design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
+- Ten findings of *Knighton-LLC design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
 - `test_partition_isolation` measured a hit rate of 1.000 both alone and beside the stream (`make test`, f772bdc), so its 2-point limit is not approached.
 - No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
-- The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` did not reproduce their faults at the ports on the RTL before the fixes, so they show the fixed behaviour without having shown the fault.
+- The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` are not known to catch a fault at the ports. The first did not fail on the RTL without the fix of its case, and the second covers a case that is not a fault (*Knighton-LLC design review*, "Review of the pipelined data path and the table changes", cases 3 and 7). Both check the behaviour that *Knighton-LLC interface* requires.
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed on commit 124efb1 in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
 - The partition ledger follows the random and all-feature tests only on traffic of its own (partitions 6 to 9 on sets that nothing else reaches, `test_random_ledger_layout` and `test_all_features_ledger_layout[14]`). The other seeds keep every line in one home partition and never compare the counters with it. Its traffic waits 64 cycles after a response before the next request to the same set, because *Knighton-LLC interface* ("Victims") gives no bound on how long a fetched line stays pending, and so out of the victim candidates, and leaves the victim choice in its set free meanwhile (*Knighton-LLC verification plan*, "Partition accounting").
 - In the all-feature seeds 11 to 13 the stash quota changes of partitions 0 to 3 are not passed to the quota checker, so the stash occupancy of those partitions is never compared with a ceiling there. Only the ledger's partitions 6 to 9 are checked against every stash quota they had.
@@ -127,7 +127,7 @@ Behaviour that *Knighton-LLC interface* allows, and costs
 - A deferred exclusive monitor set borrows the T2 monitor compares of its cycle, so the operation then in T2 replays if it needs a monitor, and the least recently set monitor can differ once all 64 are in use.
 - A double-bit tag error in a way that is not pending can be reported by more than one lookup before the way reads as invalid.
 - A pending way repaired from its MSHR after an uncorrectable tag error is always written back dirty, so a read miss with no merged write costs one unneeded write-back.
-- The line address of data error records rides with every data operation through the bank queues and stages; its tag bits alone take 1,156 flops at the layout size.
+- The line address of data error records rides with every data operation through the bank queues and stages, and its tag bits alone take 1,156 flops at the layout size.
 - The occupancy and stash occupancy counters of kn_repl stay in flops, because one commit can change three partitions and a RAM version needs three single-writer parts per counter.
 - A stash hit is charged to the stash quota of the line's partition, so kn_repl keeps the 64 stash quotas of a slice in flops and compares every partition's stash occupancy with its quota in T3. That costs kn_repl about 11,700 cells at the layout size (`make synth UNIT=kn_repl SIZE=layout`: 36,853 cells on commit c225c0b, 25,109 on commit 8704374 with the stash quotas in the partition RAM). A stash in flight during a partition table write may be decided with either stash quota.
 - The bank read row is registered in kn_data_bank and checked a cycle later, so the unloaded read hit takes 14 cycles, the limit, with no cycle to spare (`test_hit_latency`).
@@ -162,20 +162,20 @@ It runs `lint`, `test`, `elab`, `formal`, `mutants-ci` and `coverage` in that or
 
 | target | what it checks |
 | --- | --- |
-| `lint` | Verible format and lint over rtl/, then Verilator `-Wall` and slang on every build listed in the Makefile, side by side (`LINT_JOBS`, default one per core); waivers are in rtl/lint_waivers.vlt, in rtl/lint_waivers_checkers.vlt for the builds with bound checkers, or inline, each with its reason; a shipped build with checkers is also linted by Verilator without them and their waivers, so that a synchronous use of the reset in the design fails |
-| `test` | every pytest test under dv/ except those marked `full`, in parallel (`TEST_JOBS`, default one per core), the longest first by the previous run's timing log (CPU seconds of every build and run in build/coverage/sim/cpu_times.jsonl), from random initial state with assertions on, on models built with Verilator line coverage so that `coverage` needs no second run; the top-level tests run at the layout size; tests marked xfail are known issues |
-| `elab` | Yosys reads each build and fails on a latch, a combinational loop, or an undriven or multiply driven net; the whole design is read flattened at the layout size, and at the full size kn_slice is read once on its own and kn_top with the sixteen slices as black boxes; the builds run side by side |
+| `lint` | Verible format and lint over rtl/, then Verilator `-Wall` and slang on every build listed in the Makefile, side by side (`LINT_JOBS`, default one per core). Waivers are in rtl/lint_waivers.vlt, in rtl/lint_waivers_checkers.vlt for the builds with bound checkers, or inline, each with its reason. A shipped build with checkers is also linted by Verilator without them and their waivers, so that a synchronous use of the reset in the design fails. |
+| `test` | every pytest test under dv/ except those marked `full`, in parallel (`TEST_JOBS`, default one per core), the longest first by the previous run's timing log (CPU seconds of every build and run in build/coverage/sim/cpu_times.jsonl), from random initial state with assertions on, on models built with Verilator line coverage so that `coverage` needs no second run. The top-level tests run at the layout size, and a test marked xfail is a known issue. |
+| `elab` | Yosys reads each build, side by side, and fails on a latch, a combinational loop, or an undriven or multiply driven net. The whole design is read flattened at the layout size, and at the full size kn_slice is read once on its own and kn_top with the sixteen slices as black boxes. |
 | `mutants-ci` | the mutant rows of the units listed in dv/mutants_enabled.txt (every unit) must each be killed by their test or proved equivalent by the eqy or sby proof that their row names, `MUTANT_JOBS` (default one per core) at a time, the longest first |
-| `coverage` | runs `test` unless it ran in the same make call, then reports on that run: 90% of the lines and of the branches of rtl/, without the bound checkers and the simulation models, and a hit in every bin of every cover point of the test plan; report in build/coverage/report.txt |
-| `test-full` | the top-level tests marked `full` at the full size (10 ports, 16 slices of 2,048 sets), one at a time (`FULL_JOBS=1`), on a model with kn_slice as a Verilator hierarchical block; not part of CI, because the model takes more than half an hour to build |
+| `coverage` | runs `test` unless it ran in the same make call, then reports on that run: 90% of the lines and of the branches of rtl/, without the bound checkers and the simulation models, and a hit in every bin of every cover point of the test plan, with the report in build/coverage/report.txt |
+| `test-full` | the top-level tests marked `full` at the full size (10 ports, 16 slices of 2,048 sets), one at a time (`FULL_JOBS=1`), on a model with kn_slice as a Verilator hierarchical block. It is not part of CI, because the model takes more than half an hour to build. |
 | `mutants` | every row of dv/mutants.tsv |
 | `model` | the Murphi models in model/ (not part of CI) |
-| `synth` | full-size synthesis of kn_top on ASAP7, mapped unit by unit, timed per unit and as a whole (syn/hier_timing.py), then `synth-buffered`; `UNIT=` and `SIZE=layout` synthesize one unit or block; needs the OpenROAD flow scripts in `FLOW_HOME` |
+| `synth` | full-size synthesis of kn_top on ASAP7, mapped unit by unit, timed per unit and as a whole (syn/hier_timing.py), then `synth-buffered`. `UNIT=` and `SIZE=layout` synthesize one unit or block. It needs the OpenROAD flow scripts in `FLOW_HOME`. |
 | `synth-buffered` | the paths between the units of slice 0 and between the parts of kn_dist, with the nets buffered by OpenROAD before placement |
 | `pnr` | layout and sign-off of one block (`UNIT=`) or of every block in turn |
 | `gls` | every block's layout-size netlist in Icarus from X through reset: every control output known |
 | `gls-top` | the top-level smoke test on the layout-size kn_top netlist in Verilator |
 
-The tests at each size are listed in *Knighton-LLC verification plan* (doc/verification.rst), section "Tests". At the layout size CI runs every top-level test; at the full size `make test-full` runs the smoke test of every port to every slice, the first cycle after reset, same-ID bursts over all slices, two slices on one port, 4,500 random bursts, the all-feature test, and the read-hit, hit-mix, miss-stream and read-hit latency measurements. `TEST_JOBS` and `FULL_JOBS` set the number of pytest workers of `test` and `test-full`, `ELAB_JOBS` (default 4) the number of Yosys runs of `elab` side by side, and `FORMAL_JOBS` (default 2) the number of SymbiYosys files of `formal`.
+The tests at each size are listed in *Knighton-LLC verification plan* (doc/verification.rst), section "Tests". At the layout size CI runs every top-level test. At the full size `make test-full` runs the smoke test of every port to every slice, the first cycle after reset, same-ID bursts over all slices, two slices on one port, 4,500 random bursts, the all-feature test, and the read-hit, hit-mix, miss-stream and read-hit latency measurements. `TEST_JOBS` and `FULL_JOBS` set the number of pytest workers of `test` and `test-full`, `ELAB_JOBS` (default 4) the number of Yosys runs of `elab` side by side, and `FORMAL_JOBS` (default 2) the number of SymbiYosys files of `formal`.
 
-`make format` rewrites rtl/ in the house format. A single unit's tests can be run with pytest directly, for example `pytest dv/unit/common`; set `KN_BUILD` to keep their Verilator models out of the repository.
+`make format` rewrites rtl/ in the house format. A single unit's tests can be run with pytest directly, for example `pytest dv/unit/common`. Setting `KN_BUILD` keeps their Verilator models out of the repository.
