@@ -4,6 +4,32 @@ from .config import PARTITIONS, WAYS
 from .store import ModelError
 
 
+def regulator_window_bound(burst, rate, cycles):
+    """Misses a regulated partition may commit in one slice over a window of this many cycles.
+
+    *Knighton-LLC interface*, "Regulator": BURST + RATE x (T / 256 + 1) + 16,
+    where T / 256 + 1 counts the refills that a window can hold.
+    """
+    return burst + rate * (cycles // 256 + 1) + 16
+
+
+def worst_regulator_window(cycles, burst, rate):
+    """The window between two commits whose count exceeds its bound the most.
+
+    Returns (excess, first cycle, last cycle, misses, bound) over every pair
+    of commit cycles in `cycles` (sorted), the pair included.
+    """
+    worst = None
+    for first in range(len(cycles)):
+        for last in range(first, len(cycles)):
+            length = cycles[last] - cycles[first] + 1
+            count = last - first + 1
+            bound = regulator_window_bound(burst, rate, length)
+            if worst is None or count - bound > worst[0]:
+                worst = (count - bound, cycles[first], cycles[last], count, bound)
+    return worst
+
+
 class QuotaChecker:
     """Occupancy and counter bounds that hold whatever the replacement did.
 

@@ -4,38 +4,13 @@ import cocotb
 
 import kn_cases
 from model import user
+from model.quota import regulator_window_bound, worst_regulator_window
 from top.env import KnTb
 from top.memory import MemoryPortRecorder, Timing
 from top.stimulus import lines_of_slice
 
 CASES = kn_cases.load("top_regulator")
 SLICE = 0
-
-
-def window_bound(burst, rate, cycles):
-    """Misses a partition may commit in a slice over a window of this many cycles.
-
-    *Knighton-LLC interface*, "Regulator": BURST + RATE x (T / 256 + 1) + 16,
-    where T / 256 + 1 counts the refills that a window can hold.
-    """
-    return burst + rate * (cycles // 256 + 1) + 16
-
-
-def worst_window(cycles, burst, rate):
-    """The window between two handshakes whose count exceeds its bound the most.
-
-    Returns (excess, first cycle, last cycle, misses, bound) over every pair
-    of handshakes in `cycles` (sorted), the pair included.
-    """
-    worst = None
-    for first in range(len(cycles)):
-        for last in range(first, len(cycles)):
-            length = cycles[last] - cycles[first] + 1
-            count = last - first + 1
-            bound = window_bound(burst, rate, length)
-            if worst is None or count - bound > worst[0]:
-                worst = (count - bound, cycles[first], cycles[last], count, bound)
-    return worst
 
 
 async def offer_misses(tb, lines, part, stop):
@@ -120,10 +95,10 @@ async def regulated_miss_stream(dut, case_name):
 
     measured = sorted(cycle for cycle in reads if cycle < measured_until)
     assert measured, f"no miss of partition {part} reached memory in {case['cycles']} cycles"
-    elapsed = measured[-1] - measured[0] + 1 if measured else 0
-    excess, first, last, count, bound = worst_window(measured, burst, rate)
+    elapsed = measured[-1] - measured[0] + 1
+    excess, first, last, count, bound = worst_regulator_window(measured, burst, rate)
     dut._log.info(f"{len(measured)} misses of partition {part} in slice {SLICE} over {elapsed} cycles "
-                  f"(bound {window_bound(burst, rate, elapsed)}), {writes} row rewrites; worst window "
+                  f"(bound {regulator_window_bound(burst, rate, elapsed)}), {writes} row rewrites; worst window "
                   f"cycles {first} to {last}: {count} misses, bound {bound}")
     assert excess <= 0, (
         f"{count} misses of partition {part} committed in slice {SLICE} in cycles {first} to {last} "

@@ -10,6 +10,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from kn_fields import (INJECT, PART_CFG, PIPE_OP, REQ_ATOMIC, REQ_HDR, REQ_READ, REQ_WRITE,
                        SLICE_CFG, WDATA, OP_ATOMIC, OP_ECC_FIX, OP_READ, OP_WRITE, pack_array)
+from model.quota import regulator_window_bound, worst_regulator_window
 
 NUM_PORTS = int(os.environ.get("KN_NUM_PORTS", "4"))
 NUM_CORE = int(os.environ.get("KN_NUM_CORE_PORTS", "2"))
@@ -518,12 +519,6 @@ async def test_regulator(dut):
     dut._log.info("regulated partition: %d admitted in %d cycles, expected %.0f", got, window, expect)
 
 
-def regulator_bound(burst, rate, cycles):
-    """Misses a regulated partition may commit in a window of the given length
-    (*Knighton-LLC interface*, "Regulator")."""
-    return burst + rate * (cycles // 256 + 1) + 16
-
-
 @cocotb.test()
 async def test_regulator_table_writes(dut):
     """Writes of PART_WAY_MASK and PART_QUOTA of a regulated partition leave
@@ -559,15 +554,10 @@ async def test_regulator_table_writes(dut):
     await tb.run(cycles)
     done = [c for c in commits if c <= tb.cycle]
     assert len(done) >= burst, f"only {len(done)} misses committed, BURST is {burst}"
-    for i in range(len(done)):
-        for j in range(i, len(done)):
-            window = done[j] - done[i] + 1
-            count = j - i + 1
-            assert count <= regulator_bound(burst, rate, window), (
-                f"{count} misses committed in {window} cycles from cycle {done[i]}, "
-                f"bound {regulator_bound(burst, rate, window)}")
+    excess, first, last, count, bound = worst_regulator_window(done, burst, rate)
+    assert excess <= 0, f"{count} misses committed in cycles {first} to {last}, bound {bound}"
     dut._log.info("mask and quota writes: %d misses in %d cycles, bound %d", len(done), cycles,
-                  regulator_bound(burst, rate, cycles))
+                  regulator_window_bound(burst, rate, cycles))
 
     # A PART_REGULATOR write of a larger BURST refills the bucket at once, which
     # a single refill of RATE 1 could not give
@@ -578,4 +568,4 @@ async def test_regulator_table_writes(dut):
     await tb.run(200)
     after = [c for c in commits if written < c <= tb.cycle]
     assert len(after) >= new_burst, f"{len(after)} misses within 200 cycles of a write of BURST {new_burst}"
-    assert len(after) <= regulator_bound(new_burst, rate, 200), f"{len(after)} misses after the write"
+    assert len(after) <= regulator_window_bound(new_burst, rate, 200), f"{len(after)} misses after the write"
