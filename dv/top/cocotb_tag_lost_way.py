@@ -70,6 +70,13 @@ class LostWayRun:
                                         "; ".join(f"{key} read {value['read']}, model {value['model']}"
                                                   for key, value in differ.items())))
 
+    async def finish(self, name):
+        """Ends the run, then fails on any counter that differed from the ledger."""
+        self.tb.checks["counter_sweeps"] = {"case": name, "sweeps": self.sweeps}
+        await self.tb.finish()
+        assert not self.mismatches, (f"{len(self.mismatches)} counter values differ from the model, first: "
+                                     + "; ".join(self.mismatches[:6]))
+
 
 async def two_lines_in_ways_0_and_1(tb, run, case):
     """Reads two lines of the case's set into ways 0 and 1 and checks the counters."""
@@ -159,10 +166,7 @@ async def lost_way_counters(dut, name):
     run.ledger.invalidate(list(run.ledger.lines))
     await run.sweep("clean-and-invalidate of all lines")
 
-    tb.checks["counter_sweeps"] = {"case": name, "sweeps": run.sweeps}
-    await tb.finish()
-    assert not run.mismatches, (f"{len(run.mismatches)} counter values differ from the model, first: "
-                                + "; ".join(run.mismatches[:6]))
+    await run.finish(name)
 
 
 @cocotb.test()
@@ -246,10 +250,7 @@ async def lost_way_found_by_walk(dut, name):
     await errlog.clear_irq(regs)
     await run.sweep(f"way 0 lost, found by the {case['found_by']}")
 
-    tb.checks["counter_sweeps"] = {"case": name, "sweeps": run.sweeps}
-    await tb.finish()
-    assert not run.mismatches, (f"{len(run.mismatches)} counter values differ from the model, first: "
-                                + "; ".join(run.mismatches[:6]))
+    await run.finish(name)
 
 
 @cocotb.test()
