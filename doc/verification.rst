@@ -40,7 +40,7 @@ The Python side lives in ``dv/top``:
 
 Request ports are driven with cocotbext-axi's channel sources rather than its ``AxiMaster``, because ``AxiMaster`` builds its own bursts from a byte range: it cannot send sparse strobes, and it places WRAP data on the wrong lanes when the wrap block is smaller than the bus. ``smoke_axi_master`` runs the stock ``AxiMaster`` on every port for INCR traffic, so the block is also seen working with it. The memories are ``AxiRam`` objects whose read and write engines are replaced, on the same channel objects and backing store, by engines that accept every address at once and answer each one when its latency has passed. A read latency of 80 means the R handshake can happen 80 edges after the AR handshake, and the miss tests check that the memory answered in exactly that time. Lines that were never written hold a pattern made from the seed and the line address, so a read of untouched memory is checked too.
 
-Every test builds with assertions on and from random initial state (``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``), runs on a fixed seed, and starts with a reset followed by the ``NUM_SETS`` + 64 cycles of initialization. Most tests run on the layout build (2 ports, 2 slices, 256 sets), and the tests that need many ports run on the full size.
+Every test builds with assertions on and from random initial state (``--x-assign unique --x-initial unique`` and ``+verilator+rand+reset+2``), runs on a fixed seed, and starts with a reset followed by the ``NUM_SETS`` + 64 cycles of initialization. The bound checkers start at the first clock edge inside a reset (``kn_chk_reset``), so they never check the random state from before it. Most tests run on the layout build (2 ports, 2 slices, 256 sets), and the tests that need many ports run on the full size.
 
 What every test checks
 ----------------------
