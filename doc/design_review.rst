@@ -108,7 +108,7 @@ First review
      - lost data or forbidden stall
      - Each slice has a response FIFO of eight lines and eight acknowledgements, reserved in T4, bypassed when empty, and a full FIFO is a replay cause.
      - fixed
-     - ``test_two_slices_one_port`` (layout size); ``test_two_slices_one_port_full`` (full size, ``make test-full``, passed on commit 57b35af as *Knighton-LLC verification plan*, section "Status", records)
+     - ``test_two_slices_one_port`` (layout size); ``test_two_slices_one_port_full`` (full size, ``make test-full``, passed on commit 3314c15 as *Knighton-LLC verification plan*, section "Status", records)
    * - 16
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
      - build infeasible

@@ -343,7 +343,7 @@ Every full-size test ends with a clean of all lines and a memory compare. The cl
 Top-level tests
 ---------------
 
-Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. The result column gives the outcome in the ``.ci/run`` of commit f772bdc (see Status).
+Every top-level test also makes the checks of every test (see What every test checks), so the last column lists only what the test adds. Layout-size tests run in ``make test``, full-size ones in ``make test-full``. The result column gives the outcome in the ``.ci/run`` of commit 3862769 (see Status).
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +749,7 @@ Every top-level test also makes the checks of every test (see What every test ch
 Unit tests
 ----------
 
-The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. The result column gives the outcome in the ``.ci/run`` of commit f772bdc (see Status).
+The unit tests run a unit, or a few units together, on a testbench of its own. Each builds the unit from its file list with its bound checkers, from random initial state with assertions on, on a fixed seed from ``dv/tests/cases``. Expected values come from a reference model in the test folder (the tag-pipe reference ``tagpipe_ref.py``, the data-array model ``data_model.py``, the reference inside ``mshr_mem_env.py``, ``secded_ref.py`` and ``ram_map_ref.py``), from the burst rules of ``dv/model`` (``kn_dist``) or from the register tables of *Knighton-LLC interface* (``kn_csr``). The tag-pipe testbench compares every commit with its reference, its stash increment included, and the MSHR testbench every response, whatever the test adds. Every unit test runs in ``make test``. The result column gives the outcome in the ``.ci/run`` of commit 3862769 (see Status).
 
 .. list-table::
    :header-rows: 1
@@ -1251,7 +1251,7 @@ The unit tests run a unit, or a few units together, on a testbench of its own. E
 Reference model self-tests
 --------------------------
 
-``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 151 passed in the ``.ci/run`` of commit f772bdc (see Status).
+``dv/model/test_model.py`` tests the model with pytest alone, on hand-written sequences of handshakes whose outcome follows from *Knighton-LLC interface*, and the name of each test states what it checks. Every one runs in ``make test``. All 151 passed in the ``.ci/run`` of commit 3862769 (see Status).
 
 .. list-table::
    :header-rows: 1
@@ -1429,7 +1429,7 @@ The cover points are cocotb-coverage points sampled in every top-level test. Eac
 
 The points below the request points are about events inside the block, which the tests cannot see. They are inferred from what the ports, the memories and the registers show, as the last column says. They record that the stimulus made the condition that causes the event, not that the design took that path.
 
-The result column gives the bins hit and the fewest hits of any bin of the point, with that bin, from the ``make coverage`` of the ``.ci/run`` on commit f772bdc named under Status. The counts are those of ``build/coverage/cover_points.yml``, which sums the databases of the 106 layout-size top-level tests, and ``python3 dv/top/cover_report.py build/coverage/sim`` prints them again bin by bin. The full-size tests are not part of ``make coverage``, so they add no hits, and a failing test writes no database. The run reported exactly the 41 points below and hit all 318 of their bins. Three bins were hit once: ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case``, both by ``test_regulator_throttles_beside_hits``, and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples after it has checked the responses, the applied flip and the logged events. Two were hit twice: ``write_back_buffer_full`` of ``top.replay.condition``, once by ``test_write_back_buffer_full`` and once by ``test_dirty_evictions_in_flight``, and ``unchanged`` of ``top.power.change``, by ``test_all_features_layout[11]`` and ``test_all_features_full_table_layout`` (seed 21).
+The result column gives the bins hit and the fewest hits of any bin of the point, with that bin, from the ``make coverage`` of the ``.ci/run`` on commit 3862769 named under Status. The counts are those of ``build/coverage/cover_points.yml``, which sums the databases of the 106 layout-size top-level tests, and ``python3 dv/top/cover_report.py build/coverage/sim`` prints them again bin by bin. The full-size tests are not part of ``make coverage``, so they add no hits, and a failing test writes no database. The run reported exactly the 41 points below and hit all 318 of their bins. Three bins were hit once: ``throttled`` of ``top.regulator`` and ``6_regulated_misses_beside_hits`` of ``top.hazard.review_case``, both by ``test_regulator_throttles_beside_hits``, and ``11_tag_error_pending_way`` of ``top.hazard.review_case``, which ``test_tag_double_pending`` samples after it has checked the responses, the applied flip and the logged events. Two were hit twice: ``write_back_buffer_full`` of ``top.replay.condition``, once by ``test_write_back_buffer_full`` and once by ``test_dirty_evictions_in_flight``, and ``unchanged`` of ``top.power.change``, by ``test_all_features_layout[11]`` and ``test_all_features_full_table_layout`` (seed 21).
 
 .. list-table::
    :header-rows: 1
@@ -1689,7 +1689,7 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The RTL and tests of commit f772bdc are the current ones, except that later commits moved a shared set-up of the lost-way tests and of the ``kn_maint`` unit tests into one helper each, and those two files passed again on their own. The last ``.ci/run`` ran on that commit. The full-size tests, the gate-level runs over every block and the netlist smoke test are of older RTL, as the table says.
+The last ``.ci/run`` ran on commit 3862769, whose RTL and tests are the current ones. The full-size tests ran on that commit and on commit 3314c15, whose design RTL is the same. The gate-level runs over every block and the netlist smoke test are of older RTL, as the table says.
 
 .. list-table:: Last runs
    :header-rows: 1
@@ -1698,12 +1698,15 @@ The RTL and tests of commit f772bdc are the current ones, except that later comm
    * - run
      - commit
      - result
-   * - ``.ci/run`` with an empty HOME on a clean clone, eight cores of a machine that also carried two layouts
-     - f772bdc
-     - passed in 37 min 36 s. ``make test``: 451 tests in 1,509 s, all passed. ``make formal``: all nine tasks. ``make mutants-ci``: 27 of the 30 rows killed, row 23 proved equivalent, rows 8 and 9 left to their waivers. ``make coverage``: 96.4% of the lines (3,908 of 4,053) and 96.8% of the branches (1,607 of 1,660) against 90%, and every one of the 318 bins of the 41 cover points hit, merged from 106 top-level databases. The test results in the tables under Tests and the cover-point counts under Cover points are those of this run
-   * - ``make test-full``, its pytest selection in two parts on one model build
-     - 57b35af
-     - all 11 full-size tests passed. Their figures are in *Knighton-LLC system-level cache*, section "Measured results"
+   * - ``.ci/run`` with an empty HOME on a clean clone, eight cores of a machine that also carried a layout, the full-size tests and the layout-size synthesis of ``kn_top``
+     - 3862769
+     - passed in 47 min 47 s. ``make test``: 451 tests in 1,984 s, all passed. ``make formal``: all nine tasks. ``make mutants-ci``: 27 of the 30 rows killed, row 23 proved equivalent, rows 8 and 9 left to their waivers. ``make coverage``: 96.4% of the lines (3,908 of 4,053) and 96.8% of the branches (1,607 of 1,660) against 90%, and every one of the 318 bins of the 41 cover points hit, merged from 106 top-level databases. The test results in the tables under Tests and the cover-point counts under Cover points are those of this run
+   * - ``make test-full FULL_JOBS=4``
+     - 3314c15
+     - ten of the 11 full-size tests passed in 1 h 47 min. ``test_all_features_full`` stopped at time 0 on ``kn_slice_chk.a_inval_commit_picked`` in slice 15, before the first reset, because the hierarchical block of ``kn_slice`` had turned its checks on from the random initial state. Their figures are in *Knighton-LLC system-level cache*, section "Measured results"
+   * - ``test_all_features_full`` alone (``python3 -m pytest -m full dv/top/test_allfeature.py``)
+     - 3862769
+     - passed in 1 h 0 min, with the checks turned on only at a clock edge inside reset (``kn_chk_reset``)
    * - ``make gls-top``
      - 96c09ec
      - passed (*Synthesis and layout*, section "Gate-level check")

@@ -18,7 +18,7 @@ The specification is in doc/: *Knighton-LLC interface* (doc/interface.rst) gives
 
 | feature | state |
 | --- | --- |
-| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built. CI runs the tests at the layout size (2 ports, 2 slices) and lints and elaborates the full size, whose model builds with kn_slice compiled once. The eleven full-size tests passed on commit 57b35af (`make test-full`). |
+| ten request ports, sixteen slices and memory ports, APB4 registers, all live in kn_top | built. CI runs the tests at the layout size (2 ports, 2 slices) and lints and elaborates the full size, whose model builds with kn_slice compiled once. The eleven full-size tests pass on the current RTL (`make test-full`, commits 3314c15 and 3862769). |
 | INCR and WRAP bursts of 1 to 4 beats, any AxSIZE, strobes, line splitting, per-ID order across slices | built and tested |
 | 5-stage tag pipeline, replay queue with an order matrix, level wakes, a 1,024-cycle backstop and an age limit on its pick, 64 MSHRs with secondaries, write-back buffer and write tracking with read-after-evict forwarding | built and tested |
 | four data banks with a registered bank command stage and a bank row register, read-modify-write row locks, 8-entry response FIFOs | built and tested |
@@ -31,25 +31,25 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 
 ## Measured results
 
-The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the `.ci/run` of commit f772bdc, whose RTL is the current one, and the MSHR reuse period from its unit test run alone on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full` on commit 57b35af. The RTL has changed since that run in kn_repl (*Knighton-LLC design review*, "Victim choice of kn_repl"), in the fixes of cases 9 to 14 of "Found during design" there (kn_data_issue, kn_ingress, kn_csr, kn_maint and kn_tagpipe, with their checkers) and in kn_reset_sync, and `make test-full` has not run on the current RTL (known issues). The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
+The layout-size figures (2 request ports, 2 slices of 256 sets) come from `make test` in the `.ci/run` of commit 3862769, whose RTL is the current one, and the MSHR reuse period from its unit test run alone on the current RTL. The full-size figures (10 request ports, 16 slices of 2,048 sets) come from `make test-full` on commit 3314c15, whose design RTL is the current one. Its checkers differ from the current ones only in when `kn_chk_reset` turns the checks on before the first reset. The memory models answer reads and writes in 80 cycles with no bandwidth limit unless a row says otherwise.
 
 | figure | target | measured | make target, commit |
 | --- | --- | --- | --- |
-| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test`, f772bdc (test_read_hits) |
-| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.905 | `make test`, f772bdc (test_hit_mix_strobed) |
-| one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test`, f772bdc (test_full_line_write_stream) |
-| streaming misses, clean victims | >= 0.70 lines/cycle | 0.718 | `make test`, f772bdc (test_miss_stream_clean) |
-| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.708 | `make test`, f772bdc (test_miss_stream_clean_with_hits) |
-| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.695 | `make test`, f772bdc (test_miss_stream_dirty) |
-| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 14 | `make test`, f772bdc (test_hit_latency) |
-| dirty evictions in flight, one slice, memory holding W and then B for 500 cycles | >= 32 | 32 with W held, 64 with B held | `make test`, f772bdc (test_dirty_evictions_in_flight) |
-| misses in flight, one slice, memory reads at 400 cycles | 64 | 64 | `make test`, f772bdc (test_misses_in_flight) |
-| read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-full`, 57b35af (test_read_hits_full) |
-| 2:1 read:write hit mix, full size, seven reading core ports and one writing | >= 0.85 lines/cycle | 0.901 | `make test-full`, 57b35af (test_hit_mix_strobed_full) |
-| streaming misses, clean victims, full size | >= 0.70 lines/cycle | 0.726 | `make test-full`, 57b35af (test_miss_stream_clean_full) |
-| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | 0.697 | `make test-full`, 57b35af (test_miss_stream_dirty_full) |
-| unloaded read-hit latency, full size, worst of 10 ports and 16 slices | <= 14 cycles | 14 | `make test-full`, 57b35af (test_hit_latency_full) |
-| partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test`, f772bdc (test_partition_isolation) |
+| read-hit throughput, one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test`, 3862769 (test_read_hits) |
+| 2:1 read:write hit mix, strobed writes | >= 0.85 lines/cycle | 0.905 | `make test`, 3862769 (test_hit_mix_strobed) |
+| one port, full-line writes | 0.5 lines/cycle | 0.500 | `make test`, 3862769 (test_full_line_write_stream) |
+| streaming misses, clean victims | >= 0.70 lines/cycle | 0.718 | `make test`, 3862769 (test_miss_stream_clean) |
+| streaming misses, clean victims, hits mixed in | >= 0.70 lines/cycle | 0.708 | `make test`, 3862769 (test_miss_stream_clean_with_hits) |
+| streaming misses, dirty victims | >= 0.50 lines/cycle | 0.695 | `make test`, 3862769 (test_miss_stream_dirty) |
+| unloaded read-hit latency, AR handshake to first R beat | <= 14 cycles | 14 | `make test`, 3862769 (test_hit_latency) |
+| dirty evictions in flight, one slice, memory holding W and then B for 500 cycles | >= 32 | 32 with W held, 64 with B held | `make test`, 3862769 (test_dirty_evictions_in_flight) |
+| misses in flight, one slice, memory reads at 400 cycles | 64 | 64 | `make test`, 3862769 (test_misses_in_flight) |
+| read-hit throughput, full size, eight core ports into one slice, 20,000 cycles | >= 0.95 lines/cycle | 1.000 | `make test-full`, 3314c15 (test_read_hits_full) |
+| 2:1 read:write hit mix, full size, seven reading core ports and one writing | >= 0.85 lines/cycle | 0.901 | `make test-full`, 3314c15 (test_hit_mix_strobed_full) |
+| streaming misses, clean victims, full size | >= 0.70 lines/cycle | 0.726 | `make test-full`, 3314c15 (test_miss_stream_clean_full) |
+| streaming misses, dirty victims, full size | >= 0.50 lines/cycle | 0.697 | `make test-full`, 3314c15 (test_miss_stream_dirty_full) |
+| unloaded read-hit latency, full size, worst of 10 ports and 16 slices | <= 14 cycles | 14 | `make test-full`, 3314c15 (test_hit_latency_full) |
+| partition isolation, hit-rate drop | <= 2 points | 0.0 | `make test`, 3862769 (test_partition_isolation) |
 | MSHR reuse period at full load, unit test | <= 91 cycles | 90 | `make test` selection run alone, 5816393 (test_mshr_mem[test_reuse_period]) |
 
 ## Layout blocks
@@ -104,8 +104,8 @@ Layout
 - `make gls` over all 25 blocks has not run on the current RTL. `make gls-run GLS_RUN_UNIT=<block>` has passed on the current RTL of every block except kn_repl, kn_data_issue and kn_tp_commit (*Synthesis and layout*, "Gate-level check"). `make gls-top` has not run on the current RTL. It passed on commit 96c09ec in 3 h 52 min from a clean clone, with at most 5.1 GB in one process.
 
 Verification
-- `.ci/run` has not been timed on two cores since commit 923dca8, when its 390 tests passed in 3,774 s (63 min) under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, inside the 100-minute limit. On the current RTL it passed on commit f772bdc in 37 min 36 s on eight cores that also carried two layouts (*Knighton-LLC verification plan*, "Status").
-- The full-size tests (`make test-full`) take hours and stay out of CI, because each ends with a clean of all lines, a walk of 32,768 ways per slice (*Knighton-LLC verification plan*, "Sizes"). All 11 passed on commit 57b35af. They have not run on the current RTL, which differs from that commit in kn_repl, kn_data_issue, kn_ingress, kn_csr, kn_maint, kn_tagpipe and kn_reset_sync (section "Measured results"), because a run takes about three hours here.
+- `.ci/run` has not been timed on two cores since commit 923dca8, when its 390 tests passed in 3,774 s (63 min) under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, inside the 100-minute limit. On the current RTL it passed on commit 3862769 in 47 min 47 s on eight cores that also carried a layout, the full-size tests and the layout-size synthesis of kn_top (*Knighton-LLC verification plan*, "Status").
+- The full-size tests (`make test-full`) take hours and stay out of CI, because each ends with a clean of all lines, a walk of 32,768 ways per slice (*Knighton-LLC verification plan*, "Sizes"). On commit 3314c15 ten of the eleven passed in 1 h 47 min with `FULL_JOBS=4`. `test_all_features_full` stopped there at time 0 on a checker that the Verilator hierarchical block of kn_slice had turned on before the first reset, and it passed on commit 3862769, which turns the checks on only at a clock edge inside reset. The other ten were not run again on that commit.
 - `make model` passes on the current models, but the kn_tagpipe model stays within its 300 s limit only with a core of its own (*Protocol models*).
 - The replay pick has an age limit: a ready entry that has been passed over 16 times goes ahead of younger ones, so it leaves by the 24th pop after it became ready, which the replay proof shows for any ingress behaviour. The interface gives no bound on how long ingress may leave a replay offer untaken for the empty slots that kn_data asks for, so the checkers' 32-cycle allowance after a wake (`a_backstop_bounded`, `a_level_wake_bounded`) is a simulation check and not proved. A wait that is legitimately longer than 1,024 cycles replays once per 1,024 cycles.
 - The repair hold of kn_mshr is checked in simulation, not proved, because the MSHR proof names no uncorrectable way. A hold is released only by the repair write of a record read from the entry's current allocation (`kn_mshr_chk.a_hold_release_same_allocation`, `test_mshr_mem[test_repair_hold_reallocated]`), and `test_mshr_mem[test_repair_hold_second_pass_no_write]` checks that a second repair pass that writes nothing does not hold the entry for ever. In one rare case the operation that would repair the way waits behind an older operation of its line that waits for this MSHR, and progress then rests on the 1,024-cycle backstop. Removing that case needs a new wake event from kn_mshr into the replay queue or an injected repair operation, and is left for a later version.
@@ -113,7 +113,7 @@ Verification
 - The MSHR retirement bound that `kn_mshr_chk` asserts (469 cycles after the fill handshake with 64 entries) allows 4 cycles for each pop of a secondary list. Nothing asserts that allowance: a pop waits for a response FIFO entry, and that FIFO drains only as fast as the response network lets the traffic of other slices to the same port through. The bound was found to rest on it by reading, and no test places a case that exceeds it.
 - A pending tag that turns uncorrectable with no lookup of its set before its MSHR retires is invalidated by the next lookup, and the writes merged into that line are lost. Closing it needs a tag check at every fill or retirement, which costs a pick slot each. No test places this case.
 - Ten findings of *Knighton-LLC design review* have no test of their own (state "no test" there). All ten were found by reading and judged not to be faults.
-- `test_partition_isolation` measured a hit rate of 1.000 both alone and beside the stream (`make test`, f772bdc), so its 2-point limit is not approached.
+- `test_partition_isolation` measured a hit rate of 1.000 both alone and beside the stream (`make test`, 3862769), so its 2-point limit is not approached.
 - No directed top-level test makes a later exclusive write of another port to the same line go first. That order is allowed by *Knighton-LLC interface*, and the reference model's handling of it is checked by its own self-test.
 - The top-level tests `test_read_hit_behind_locked_bank` and `test_exclusive_write_across_retirement` are not known to catch a fault at the ports. The first did not fail on the RTL without the fix of its case, and the second covers a case that is not a fault (*Knighton-LLC design review*, "Review of the pipelined data path and the table changes", cases 3 and 7). Both check the behaviour that *Knighton-LLC interface* requires.
 - Mutant row 23 (kn_mem_trk `trk_wsent_q` reset value) survives its test and is proved equivalent in `make mutants-ci` by a SymbiYosys miter with 4 write-back and 4 tracking entries. At the slice's own size (32 and 64 entries) the miter passed on commit 124efb1 in 7 min 44 s, too long for CI. Rows 8 and 9 are waived with their reasons in dv/mutants.tsv.
