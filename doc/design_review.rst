@@ -113,7 +113,7 @@ First review
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
      - build infeasible
      - ``make pnr`` lays the build out unit by unit from one config and SDC, each unit under about 40,000 cells, with the WDB and partition table in RAM.
-     - open: 12 of the 25 blocks are signed off on their current RTL (*Knighton-LLC system-level cache*, section "Layout blocks"), no block is over the cell limit, and no parent has been laid out on the current RTL
+     - open: 13 of the 25 blocks are signed off on their current RTL (*Knighton-LLC system-level cache*, section "Layout blocks"), no block is over the cell limit, and no parent has been laid out on the current RTL
      - ``make pnr`` (*Synthesis and layout*, sections "Layout blocks" and "Results")
 
 Second review
@@ -656,7 +656,7 @@ After its nets between units were buffered, the layout-size ``kn_top`` had one p
      - timing failure
      - The way-off vector is a register of ``kn_tp_array`` (``way_off_q``), the tag RAMs take the power-down mask one cycle after ``kn_maint``, and the T2 error flags are settled in T1, leaving only the T4 forward in T2 with a flag of its own.
      - fixed; the full-size ``make synth`` has not been run on the current RTL
-     - ``make synth UNIT=kn_top SIZE=layout`` with its ``make synth-buffered SIZE=layout`` on commit 1499db1, where every path between slice-0 units met after buffering, those from ``kn_maint`` by 1,321.7 ps (*Synthesis and layout*, "Buffered paths between units"); ``make synth UNIT=kn_tagpipe SIZE=layout`` and ``make synth UNIT=kn_tp_array SIZE=layout`` (table below); ``kn_tp_array_chk.a_way_off_register``, ``a_tag_gating_delayed`` and ``a_no_write_to_gated_way``; ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port``, ``test_power_down_dirty_way``, ``test_tagpipe[way_power_cycle_under_traffic]`` and ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``
+     - ``make synth UNIT=kn_top SIZE=layout`` with its ``make synth-buffered SIZE=layout`` on commit 3314c15, where every path between slice-0 units met after buffering, those from ``kn_maint`` by 1,361.9 ps (*Synthesis and layout*, "Buffered paths between units"); ``make synth UNIT=kn_tagpipe SIZE=layout`` and ``make synth UNIT=kn_tp_array SIZE=layout`` (table below); ``kn_tp_array_chk.a_way_off_register``, ``a_tag_gating_delayed`` and ``a_no_write_to_gated_way``; ``test_power_down_under_traffic``, ``test_power_way_down_up_every_port``, ``test_power_down_dirty_way``, ``test_tagpipe[way_power_cycle_under_traffic]`` and ``test_tagpipe[tag_error_corrected_ahead_of_lookup]``
 
 The path runs through two units and back within T2. The uncorrectable flags of the sixteen ways go from ``kn_tp_array`` to the repair lookup of ``kn_mshr``, whose repair record comes back into the T2 rebuild of ``kn_tagpipe`` and from there into the walk-scope compare of ``kn_tp_prep``. Bit 0 of ``kn_tp_prep_t`` is ``maint_in_scope``, which takes the entry of the operation's own way and compares it with the range of the walk command. The flag of a way was cleared for an off way, and the way-off vector was formed in the cycle, as the OR of ``pwr_down_q`` of ``kn_maint`` with the walk and cold registers of ``kn_tp_array``. The table follows the worst bit, ``pwr_down_q[2]``, through the units. Arrivals are in ps from the clock edge.
 

@@ -1035,14 +1035,22 @@ layout block are given once, in *Knighton-LLC system-level cache*, section
      - 344.0
      - 344.0
      - ``make synth UNIT=kn_tagpipe SIZE=layout``, commit 58cd79b, its blocks kept as modules
-   * - ``kn_data``, ``kn_dist``
+   * - ``kn_data``
+     - 230,671 (192)
+     - 318,682
+     - 37.9
+     - 524.3
+     - ``make synth UNIT=kn_top SIZE=layout``, commit 3314c15, the unit's own run in it with the common port budgets
+   * - ``kn_dist``
      - not run on the current RTL
      -
      -
      -
-     - ``make synth UNIT=<unit> SIZE=layout``
+     - ``make synth UNIT=kn_dist SIZE=layout``
 
-The worst path of ``kn_tagpipe`` runs from the T4 tag write enables through
+The worst path of ``kn_data`` runs from ``mshr_data_sec_valid_i`` to
+``data_ingress_wdb_rd_o``, depth 21, an input-to-output path that the common
+budgets time with 705 ps at each end. The worst path of ``kn_tagpipe`` runs from the T4 tag write enables through
 the T3 decision of ``kn_tp_decide`` back to the T4 allocation way, depth 40.
 The worst flop-to-flop path of ``kn_mem`` crosses its two write-side blocks,
 from the valid flags of the tracking table through the issue pick to the read
@@ -1111,33 +1119,34 @@ port budgets leave the least time (section "Layout blocks").
 Timing of kn_top
 ~~~~~~~~~~~~~~~~
 
-Neither size of ``kn_top`` has been synthesized and timed on the current RTL.
-The last runs are these.
+The layout size of ``kn_top`` has been synthesized and timed on the current
+RTL, the full size on older RTL.
 
-.. list-table:: Last kn_top timing runs
+.. list-table:: kn_top timing runs
    :header-rows: 1
 
    * - figure
-     - layout size, ``make synth UNIT=kn_top SIZE=layout``, commit 1499db1
+     - layout size, ``make synth UNIT=kn_top SIZE=layout``, commit 3314c15
      - full size, ``make synth``, commit 96c09ec
    * - cells (macros), area
-     - 1,063,655 (576)
+     - 1,062,653 (576), 0.77 mm2
      - 10,941,131 (11,424), 19.67 mm2
    * - worst path within the slew limit
-     - 302.4 ps
+     - 379.8 ps, from the secondary list of ``kn_mshr`` (``merge_idx_q``) to the bank command register of ``kn_data`` (depth 42)
      - 38.6 ps, the way power-down path of *Knighton-LLC design review*, section "Timing of the way power-down path" (depth 51)
    * - worst path over all paths
-     - -409.4 ps, from the replay queue through the pick of ``kn_ingress`` into T3 of ``kn_tagpipe``
+     - 150.4 ps, from the replay queue through the pick of ``kn_ingress`` into the T3 record of ``kn_tagpipe`` (depth 35)
      - -10,469.7 ps, from ``share_slots_q`` of ``kn_csr``, whose unbuffered net reaches all sixteen slices
    * - least slack of a unit instance in ``kn_top``, within the slew limit
-     - ``kn_mshr_cam``, 119.9 ps
+     - ``kn_data``, 379.8 ps
      - ``kn_tagpipe``, 38.6 ps
    * - run time, peak memory
-     - Yosys and the timing step about an hour
+     - 1 h 55 min in all with the buffered run, on a machine that also carried a layout and the full-size tests (Yosys 31 min, largest timing run 79 s and 2.5 GB)
      - Yosys 70 min, timing step 1 h 49 min (largest run 426 s, 5.4 GB)
 
-Both worst paths over all paths miss for want of buffering on nets between
-separately mapped modules, which layout buffers (next section).
+At the layout size every path meets the clock before buffering. At the full
+size the worst path over all paths misses for want of buffering on a net
+between separately mapped modules, which layout buffers (next section).
 
 The RTL of both lanes of ``kn_dist_rsp`` has not changed since commit
 96c09ec, so their full-size figures from that run still hold. The full-size
@@ -1166,36 +1175,34 @@ both arbiters does not meet the clock.
 Buffered paths between units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth-buffered`` (section "Timing kn_top") has not been run on the
-current RTL either. Its last runs, on the netlists of the table above, gave
-these figures.
+``make synth-buffered`` (section "Timing kn_top") gave these figures on the
+netlists of the table above.
 
-.. list-table:: Last buffered runs
+.. list-table:: Buffered runs
    :header-rows: 1
 
    * - figure
-     - layout size, ``make synth-buffered SIZE=layout``, commit 1499db1
+     - layout size, ``make synth-buffered SIZE=layout``, commit 3314c15
      - full size, ``make synth-buffered``, commit 96c09ec
    * - worst path of the run
-     - 247.7 ps, inside ``kn_rob`` of a ``kn_dist`` port (``chain_slot_q`` to ``pick_slot_q``, depth 53)
+     - 167.0 ps, from the secondary list of ``kn_mshr`` to the bank command register of ``kn_data`` (``merge_idx_q`` to ``cmd_way_en_q``, depth 56)
      - -83.0 ps, inside ``kn_rob`` of a ``kn_dist`` port (``burst_q`` to ``head_q``, depth 63)
    * - paths between slice-0 units, worst
-     - 335.5 ps (from ``kn_maint`` 1,321.7 ps, from ``kn_tagpipe`` 679.8 ps)
+     - 167.0 ps, the same path (from ``kn_maint`` 1,361.9 ps, from ``kn_tagpipe`` 820.5 ps)
      - -80.7 ps, the way power-down path (depth 66)
    * - paths between ``kn_dist`` parts, worst
      - 700.8 ps
      - 339.6 ps, read-line lane to a reorder buffer
    * - run time, peak memory
-     - 10 min, 3.6 GB
+     - 7 min, 3.6 GB
      - 26 min, 7.8 GB
 
 Neither path that missed at the full size is in the current RTL. The way-off
 vector is a register of ``kn_tp_array``, and the reorder buffer starts
 bursts from registered candidates (*Knighton-LLC design review*, sections
 "Timing of the way power-down path" and "Timing of the reorder buffer start
-path"). The RTL of the layout-size run of 1499db1 has both. Buffering
-here knows no wire lengths, so the buffered slack is an upper bound for what
-layout can reach.
+path"). Buffering here knows no wire lengths, so the buffered slack is an
+upper bound for what layout can reach.
 
 Open issues
 ~~~~~~~~~~~
@@ -1213,8 +1220,8 @@ not signed off on their current RTL are these.
   middle of the core, after its layout with the macro placer was stopped in
   global routing with congestion iterations, and has not been laid out with
   that floorplan.
-* ``kn_ingress``, ``kn_tp_commit`` and ``kn_data_issue`` were laid out on RTL
-  that has changed since, and ``kn_ingress`` needed 16 GB for it.
+* ``kn_tp_commit`` and ``kn_data_issue`` were laid out on RTL that has
+  changed since.
 * ``kn_mshr_cam``, ``kn_atomic``, ``kn_repl``, ``kn_mem_trk``,
   ``kn_data_rsp``, ``kn_fill_merge`` and ``kn_dist_port_io`` have not been
   laid out.
@@ -1320,9 +1327,8 @@ These runs have not been made on the current RTL:
 
 * the full-size ``make synth`` with its ``make synth-buffered``, which take
   about four hours together,
-* ``make synth UNIT=kn_top SIZE=layout`` with its ``make synth-buffered
-  SIZE=layout``, and ``make synth UNIT=<unit> SIZE=layout`` of ``kn_data``
-  and ``kn_dist`` and of the block ``kn_data_issue``,
+* ``make synth UNIT=<unit> SIZE=layout`` of ``kn_data`` and ``kn_dist`` and
+  of the block ``kn_data_issue``,
 * ``make pnr`` of the blocks listed under "Open issues" and of every parent,
 * ``make gls`` over all 25 blocks, ``make gls-run`` of ``kn_repl``,
   ``kn_data_issue`` and ``kn_tp_commit``, and ``make gls-top``.

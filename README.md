@@ -60,7 +60,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `kn_csr` | `kn_csr_apb`, `kn_csr_regs`, `kn_csr_err_log`, `kn_csr_part` | 7,951 (2) | 692.4 (2014998) | signed off, 2014998, M2-M7 | 339.8 / 814.3 | 21.7 / 20.0 | 0, 0 | 61 min, 3.8 GB |
 | `kn_maint` | the whole unit | 4,188 (0) | 813.2 (ebeea57) | signed off, ebeea57, M2-M7 | 575.9 / 895.0 | 29.1 / 27.3 | 0, 0 | 30 min, 2.9 GB |
-| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 30,467 (10) | 264.1 (1022701) | in layout on 1022701 | | | | |
+| `kn_ingress` | `kn_ingress_port`, `kn_wdb`, `kn_regulator` | 30,467 (10) | 264.1 (1022701) | signed off, 1022701, M2-M7 | 15.6 / 489.2 | 42.6 / 25.3 | 0, 0 | 2 h 2 min, 12.5 GB |
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 (3c0f9e9) | not run | | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 (3c0f9e9) | signed off, 8100042 | 808.9 / 1,241.8 | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
 | `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 (3c0f9e9) | signed off, 8100042 | 782.5 / 1,242.6 | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
@@ -91,12 +91,11 @@ The parents hold logic of their own around their blocks (*Synthesis and layout*,
 Each line is a test that fails, a target not met, a check not run or a weakness found, with its reason. Figures name the make target and the commit that measured them, and the details are in *Synthesis and layout* (doc/physical.rst), *Knighton-LLC verification plan* (doc/verification.rst) and *Knighton-LLC design review* (doc/design_review.rst).
 
 Timing and synthesis
-- `make synth UNIT=kn_top SIZE=layout`, with the `make synth-buffered SIZE=layout` that it runs, has not been run on the current RTL. On commit 1499db1 every path within the slew limit met 2.35 ns and, with the nets between separately mapped units buffered, every path of the design met (*Synthesis and layout*, "Timing of kn_top").
-- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On commit 96c09ec, the last run, every path within the slew limit met, but after buffering the way power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Neither path is in the current RTL, and the paths that replace them met after buffering at the layout size on 1499db1 (*Synthesis and layout*, "Buffered paths between units"), but no full-size figure of the current RTL exists.
+- The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On commit 96c09ec, the last run, every path within the slew limit met, but after buffering the way power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Neither path is in the current RTL, and at the layout size every path of the current RTL meets 2.35 ns before buffering and after it (`make synth UNIT=kn_top SIZE=layout`, 3314c15, *Synthesis and layout*, "Timing of kn_top"), but no full-size figure of the current RTL exists.
 - Each block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<block> SIZE=layout`, commits in "Layout blocks"), except kn_data_issue, which has not been synthesized on its current RTL. The slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit.
 
 Layout
-- Of the 25 layout blocks (table above), 12 are signed off on their current RTL. kn_tp_errors, kn_replay_q and kn_data_read were laid out under older port budgets than their parent's current table, and kn_tp_errors, kn_replay_q, kn_mem_wb, kn_dist_rsp and kn_dist_rsp_ack on M2 to M7, so these must be laid out again before their parents can read them. kn_ingress, kn_tp_commit and kn_data_issue were laid out on RTL that has changed since (commits 1c64c72, 714789e and 8100042), and kn_ingress needed 16 GB then. kn_tp_array has been taken through global routing only (*Synthesis and layout*, "Floorplan of kn_tp_array"), kn_data_bank was stopped in global routing with congestion on M2 to M5 (*Synthesis and layout*, "Clock tree of kn_data_bank"), and kn_dist_port has not been laid out with its current floorplan. kn_mshr_cam, kn_atomic, kn_repl, kn_mem_trk, kn_data_rsp, kn_fill_merge and kn_dist_port_io have not been laid out.
+- Of the 25 layout blocks (table above), 13 are signed off on their current RTL. kn_tp_errors, kn_replay_q and kn_data_read were laid out under older port budgets than their parent's current table, and kn_tp_errors, kn_replay_q, kn_mem_wb, kn_dist_rsp and kn_dist_rsp_ack on M2 to M7, so these must be laid out again before their parents can read them. kn_tp_commit and kn_data_issue were laid out on RTL that has changed since (commits 714789e and 8100042). kn_tp_array has been taken through global routing only (*Synthesis and layout*, "Floorplan of kn_tp_array"), kn_data_bank was stopped in global routing with congestion on M2 to M5 (*Synthesis and layout*, "Clock tree of kn_data_bank"), and kn_dist_port has not been laid out with its current floorplan. kn_mshr_cam, kn_atomic, kn_repl, kn_mem_trk, kn_data_rsp, kn_fill_merge and kn_dist_port_io have not been laid out.
 - A layout spends most of its time in detailed routing, whose time here is set by the load of the shared machine, and router memory grows with the routed die area (*Synthesis and layout*, "Run time of a layout"). Pins stay on M4 and M5, because in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so the pin-bound dies stay about three times larger than pins on two layers per edge would give.
 - No parent has been laid out on the current RTL (`make pnr UNIT=<parent>`). `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level.
 - A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop. The hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay is the closest hold path of kn_mshr_list, kn_mshr_issue and kn_mem_wb, and the hold repair aims 20 ps above zero (`HOLD_SLACK_MARGIN`) to keep it after routing.
