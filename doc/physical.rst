@@ -824,122 +824,92 @@ fails.
      - the fill ready, start, pop and done, the response takes, the waits, the WDB read, both output valids, the fill slot states and the starvation flag (the error flag of a done is checked with its done pulse only, because it is a field of the fill slot)
      - 100 idle cycles, then one fill with a single read secondary, which must be started once, popped once and answered once with the fill line
 
-``make gls`` over the 25 blocks has not been run on the current RTL. Each
-block below passed ``make gls-run GLS_RUN_UNIT=<block>``, or ``make gls``
-over the blocks of its time, on the commit in its row, whose RTL of that block
-is the current one, on the netlist of its own synthesis. The flow synthesizes
-a block only when its netlist is missing or older than its sources, so most
-of a first run is synthesis. ``make gls`` from a clean clone on commit
-05765c7, with every block synthesized anew on two cores, took 53 minutes with
-a peak of 0.6 GB.
+``make gls`` from a clean clone of commit 3f541a6, whose RTL is the current
+one, synthesized every block anew and passed on all 25 in 33 min 18 s, on two
+cores beside a layout. The flow synthesizes a block only when its netlist is
+missing or older than its sources, so most of a first run is synthesis.
 
-.. list-table:: Gate-level reset check of every block
+.. list-table:: Gate-level reset check of every block, make gls, commit 3f541a6
    :header-rows: 1
 
    * - block
      - cycles after reset
      - result
-     - commit
    * - ``kn_csr``
      - 276
      - pass
-     - 2014998
    * - ``kn_maint``
      - 501
      - pass
-     - ebeea57
    * - ``kn_ingress``
      - 121
      - pass
-     - 1022701
    * - ``kn_mshr_cam``
      - 124
      - pass
-     - 1d9c412
    * - ``kn_mshr_issue``
      - 122
      - pass
-     - 1d9c412
    * - ``kn_mshr_list``
      - 123
      - pass
-     - 1d9c412
    * - ``kn_tp_array``
      - 292
      - pass
-     - f32cfd4
    * - ``kn_tp_commit``
-     -
-     - not run on the current RTL
-     -
+     - 101
+     - pass
    * - ``kn_tp_errors``
      - 122
      - pass
-     - 05765c7
    * - ``kn_replay_q``
      - 151
      - pass
-     - 05765c7
    * - ``kn_atomic``
      - 111
      - pass
-     - 1d9c412
    * - ``kn_repl``
-     -
-     - not run on the current RTL
-     -
+     - 110
+     - pass
    * - ``kn_mem_wb``
      - 150
      - pass
-     - 1d9c412
    * - ``kn_mem_trk``
      - 150
      - pass
-     - 1d9c412
    * - ``kn_mem_stat``
      - 118
      - pass
-     - 05765c7
    * - ``kn_data_bank``
-     - 120
+     - 124
      - pass
-     - 1d9c412
    * - ``kn_data_issue``
-     -
-     - not run on the current RTL
-     -
+     - 201
+     - pass
    * - ``kn_data_port``
      - 112
      - pass
-     - 05765c7
    * - ``kn_data_read``
      - 201
      - pass
-     - 1d9c412
    * - ``kn_data_rsp``
      - 124
      - pass
-     - 05765c7
    * - ``kn_fill_merge``
      - 124
      - pass
-     - 05765c7
    * - ``kn_dist_port``
      - 95
      - pass
-     - ed956a6
    * - ``kn_dist_port_io``
      - 95
      - pass
-     - ed956a6
    * - ``kn_dist_rsp``
      - 122
      - pass
-     - 05765c7
    * - ``kn_dist_rsp_ack``
      - 122
      - pass
-     - 05765c7
 
 ``make gls-top`` runs the top-level smoke test ``smoke_every_port_every_slice``
 (dv/top/cocotb_smoke.py) on the layout-size ``kn_top`` netlist in Verilator,
@@ -1327,8 +1297,8 @@ These runs have not been made on the current RTL:
 
 * the full-size ``make synth`` with its ``make synth-buffered``, which take
   about four hours together,
-* ``make synth UNIT=<unit> SIZE=layout`` of ``kn_data`` and ``kn_dist`` and
-  of the block ``kn_data_issue``,
+* ``make synth UNIT=<unit> SIZE=layout`` of ``kn_data`` and ``kn_dist`` (the
+  figures of ``kn_data`` in "Results" come from its own run inside the
+  ``kn_top`` synthesis),
 * ``make pnr`` of the blocks listed under "Open issues" and of every parent,
-* ``make gls`` over all 25 blocks, ``make gls-run`` of ``kn_repl``,
-  ``kn_data_issue`` and ``kn_tp_commit``, and ``make gls-top``.
+* ``make gls-top``.

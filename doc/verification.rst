@@ -1689,7 +1689,7 @@ MON_REPLAY_BACKSTOP counts the replay-queue entries of the selected slice that w
 Status
 ======
 
-The last ``.ci/run`` ran on commit 3862769, whose RTL and tests are the current ones. The full-size tests ran on that commit and on commit 3314c15, whose design RTL is the same. The gate-level runs over every block and the netlist smoke test are of older RTL, as the table says.
+The last ``.ci/run`` ran on commit 3862769, whose RTL and tests are the current ones. The full-size tests ran on that commit and on commit 3314c15, whose design RTL is the same. The netlist smoke test is of older RTL, as the table says.
 
 .. list-table:: Last runs
    :header-rows: 1
@@ -1711,8 +1711,8 @@ The last ``.ci/run`` ran on commit 3862769, whose RTL and tests are the current 
      - 96c09ec
      - passed (*Synthesis and layout*, section "Gate-level check")
    * - ``make gls``
-     - none
-     - not run over the 25 blocks of the current RTL. The runs of single blocks are in *Synthesis and layout*, section "Gate-level check"
+     - 3f541a6
+     - passed on all 25 blocks (*Synthesis and layout*, section "Gate-level check")
    * - ``make model``
      - 5fcae80, whose models are the current ones
      - passed (*Protocol models*)

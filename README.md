@@ -74,7 +74,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_mem_trk` | part of `kn_mem`: write tracking, issue and read-port pick, AW queue with RAM copies, B | 29,863 (2) | 204.2 (3c0f9e9) | not run | | | | |
 | `kn_mem_stat` | part of `kn_mem`: byte counters | 2,678 (2) | 1,321.9 (8704374) | signed off, f82987d | 1,006.5 / 1,453.4 | 3.3 / 14.8 | 0, 0 | 56 min, 3.6 GB |
 | `kn_data_bank` | part of `kn_data`: one bank with its queue, command register and row register | 27,128 (48) | 609.1 (3c0f9e9) | not signed off: stopped in global routing with congestion iterations | not reached | not reached | | |
-| `kn_data_issue` | part of `kn_data`: bank issue | not run on the current RTL | | not run on the current RTL | | | | |
+| `kn_data_issue` | part of `kn_data`: bank issue | 2,600 (0) | 84.8 (3f541a6, the synthesis of `make gls`) | not run on the current RTL | | | | |
 | `kn_data_port` | part of `kn_data`: bank commands, `kn_data_row_enc` | 16,779 (0) | 507.9 (0596c0b) | signed off, e506c1c | 134.6 / 498.5 | 44.6 / 32.7 | 0, 0 | 47 min, 10.3 GB |
 | `kn_data_read` | part of `kn_data`: read stage, `kn_data_row_dec` | 11,151 (0) | 51.9 (0596c0b) | signed off, 8100042, pins on two layers per edge, budgets of that commit | 50.6 / 677.0 | 29.6 / 21.3 | 0, 0 | 30 min, 8.5 GB |
 | `kn_data_rsp` | part of `kn_data`: both `kn_rsp_fifo` | 33,590 (0) | 786.2 (8704374) | not run | | | | |
@@ -92,7 +92,7 @@ Each line is a test that fails, a target not met, a check not run or a weakness 
 
 Timing and synthesis
 - The full-size `make synth` and its `make synth-buffered` have not been run on the current RTL, because together they take about four hours here. On commit 96c09ec, the last run, every path within the slew limit met, but after buffering the way power-down path missed by 80.7 ps and the kn_rob start path by 83.0 ps. Neither path is in the current RTL, and at the layout size every path of the current RTL meets 2.35 ns before buffering and after it (`make synth UNIT=kn_top SIZE=layout`, 3314c15, *Synthesis and layout*, "Timing of kn_top"), but no full-size figure of the current RTL exists.
-- Each block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<block> SIZE=layout`, commits in "Layout blocks"), except kn_data_issue, which has not been synthesized on its current RTL. The slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit.
+- Each block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<block> SIZE=layout`, commits in "Layout blocks"). The slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit.
 
 Layout
 - Of the 25 layout blocks (table above), 13 are signed off on their current RTL. kn_tp_errors, kn_replay_q and kn_data_read were laid out under older port budgets than their parent's current table, and kn_tp_errors, kn_replay_q, kn_mem_wb, kn_dist_rsp and kn_dist_rsp_ack on M2 to M7, so these must be laid out again before their parents can read them. kn_tp_commit and kn_data_issue were laid out on RTL that has changed since (commits 714789e and 8100042). kn_tp_array has been taken through global routing only (*Synthesis and layout*, "Floorplan of kn_tp_array"), kn_data_bank was stopped in global routing with congestion on M2 to M5 (*Synthesis and layout*, "Clock tree of kn_data_bank"), and kn_dist_port has not been laid out with its current floorplan. kn_mshr_cam, kn_atomic, kn_repl, kn_mem_trk, kn_data_rsp, kn_fill_merge and kn_dist_port_io have not been laid out.
@@ -100,7 +100,7 @@ Layout
 - No parent has been laid out on the current RTL (`make pnr UNIT=<parent>`). `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level.
 - A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop. The hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay is the closest hold path of kn_mshr_list, kn_mshr_issue and kn_mem_wb, and the hold repair aims 20 ps above zero (`HOLD_SLACK_MARGIN`) to keep it after routing.
 - Block port budgets measured in the parent (`make port-budgets UNIT=<parent>`, *Synthesis and layout*, "Constraints") cover kn_data and kn_tagpipe. A port whose path runs through logic of another block keeps the common 705 ps, because that block's own build does not hold its logic to the time measured in the parent. The bank commands from kn_data_issue through kn_data_port into kn_data_bank are therefore timed whole only in the kn_data and kn_top syntheses and the parent's layout, where they arrive far later than the 705 ps that the blocks' own builds assume. Any edit of syn/constraint.sdc sends every unit back to synthesis, because the flow ties synthesis to the SDC.
-- `make gls` over all 25 blocks has not run on the current RTL. `make gls-run GLS_RUN_UNIT=<block>` has passed on the current RTL of every block except kn_repl, kn_data_issue and kn_tp_commit (*Synthesis and layout*, "Gate-level check"). `make gls-top` has not run on the current RTL. It passed on commit 96c09ec in 3 h 52 min from a clean clone, with at most 5.1 GB in one process.
+- `make gls-top` has not run on the current RTL, because it takes about four hours here. It passed on commit 96c09ec in 3 h 52 min from a clean clone, with at most 5.1 GB in one process. `make gls` passes on all 25 blocks of the current RTL (commit 3f541a6, *Synthesis and layout*, "Gate-level check").
 
 Verification
 - `.ci/run` has not been timed on two cores since commit 923dca8, when its 390 tests passed in 3,774 s (63 min) under `taskset -c 0,1` with an empty HOME while the other six cores carried other runs, inside the 100-minute limit. On the current RTL it passed on commit 3862769 in 47 min 47 s on eight cores that also carried a layout, the full-size tests and the layout-size synthesis of kn_top (*Knighton-LLC verification plan*, "Status").
