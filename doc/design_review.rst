@@ -113,7 +113,7 @@ First review
      - The layout build is about 300,000 cells, far more than one layout run on the available machine can take.
      - build infeasible
      - ``make pnr`` lays the build out unit by unit from one config and SDC, each unit under about 40,000 cells, with the WDB and partition table in RAM.
-     - open: 13 of the 25 blocks are signed off on their current RTL (*Knighton-LLC system-level cache*, section "Layout blocks"), no block is over the cell limit, and no parent has been laid out on the current RTL
+     - open: 14 of the 25 blocks are signed off on their current RTL (*Knighton-LLC system-level cache*, section "Layout blocks"), no block is over the cell limit, and no parent has been laid out on the current RTL
      - ``make pnr`` (*Synthesis and layout*, sections "Layout blocks" and "Results")
 
 Second review
@@ -259,7 +259,7 @@ Unit design, the proofs and the first top-level runs found the faults below. Eac
      - A way lost to an uncorrectable tag leaves the occupancy counters by the valid, stash and partition bits of its own codeword, any of which may be flipped. At the layout size with assertions off, a clean-and-invalidate that writes line x of partition 3 invalid takes a double flip of bits 0 (valid) and 30, so the entry reads as valid, and the read of another line of the set then lowers the occupancy of partition 0 from 0 to 65,535. Flips of bits 0 and 31 on a write hit leave the lost line counted in partition 5, bits 2 (stash) and 33 lower the stash occupancy of partition 6 from 0 to 65,535, and bits 4 and 40 lower partition 3 instead of partition 1. Partition 0 at 65,535 is above every quota and never allocates in that slice again until reset.
      - wrong register value, quota error
      - Each word of a tag way RAM holds a copy of the entry's valid, stash and partition (8 bits) under a SECDED code of its own (5 bits), written with every write of the entry and checked in T1 beside it. T2 registers the copy of the lowest lost way, the only one that T3 can invalidate, and T3 lowers occupancy and stash occupancy by that copy. The word grows from 50 to 63 bits at the layout size and from 47 to 60 at the full size, and still fits the 128 x 64 fakeregfile macros, so ``kn_tp_array`` keeps its 34 macros at the layout size. ECC_INJECT does not reach the copy. An error in the copy of a sound entry is corrected and reported as TAG_CORR of its way, and a way whose entry and copy both fail lowers no counter. ``kn_tp_array_chk.a_copy_matches_entry`` compares the copy with the entry on every error-free read, and ``kn_tagpipe_chk.a_lost_way_has_copy`` asserts that T3 invalidates no lost way but the one whose copy it holds.
-     - fixed. ``kn_tp_array`` meets the clock by 606.8 ps at 25,270 cells and 34 macros (``make synth UNIT=kn_tp_array SIZE=layout``, f32cfd4), and its layout has not been finished (*Synthesis and layout*, section "Floorplan of kn_tp_array"). No test places an error in the copy, which ECC_INJECT cannot reach
+     - fixed. ``kn_tp_array`` meets the clock by 606.8 ps at 25,270 cells and 34 macros (``make synth UNIT=kn_tp_array SIZE=layout``, f32cfd4), and it is signed off in layout (``make pnr UNIT=kn_tp_array``, 3f541a6, *Synthesis and layout*, section "Floorplan of kn_tp_array"). No test places an error in the copy, which ECC_INJECT cannot reach
      - ``test_tagpipe_repair[lost_way_invalid_entry_valid_bit]``, ``[lost_way_valid_bit_flipped]``, ``[lost_way_stash_bit_flipped]`` and ``[lost_way_partition_bit_1_flipped]`` (the four cases on the tag-pipe testbench, counters read over the status bus and compared with the unit reference model) and ``[lost_way_partition_bits_flipped]``, all five failing on the RTL before the fix at ``kn_tagpipe_chk.a_occupancy_matches_tags`` or ``a_stash_occupancy_matches_tags`` and passing with it; at the ports ``test_tag_lost_way[lost_invalid_way]``, ``[lost_valid_line]``, ``[lost_unstashed_line]`` and ``[lost_line_partition_bits]`` (the four cases with the counters read over APB and compared with the partition ledger), which stopped at the same assertions before the fix
    * - 14
      - A walk by set and way reaches a way whose tag took a double flip of two tag bits, so the codeword still reads valid and dirty (a clean-and-invalidate of all lines, or the flush of a way power-down). The maintenance branch of T3 took the line, the dirty bit and the partition from that codeword: it counted the line off twice, once by the codeword's partition and once by the copy of case 13, and wrote the line back to memory under its corrupt tag, to an address that no request wrote.

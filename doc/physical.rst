@@ -1183,9 +1183,6 @@ not signed off on their current RTL are these.
 
 * ``kn_data_bank`` was stopped in global routing with congestion iterations on
   M2 to M5 (section "Clock tree of kn_data_bank").
-* ``kn_tp_array`` converged in global routing on its current RTL, and its
-  detailed routing was stopped at 10% of the first pass for memory (section
-  "Floorplan of kn_tp_array").
 * ``kn_dist_port`` places the RAM macros of its port as facing pairs in the
   middle of the core, after its layout with the macro placer was stopped in
   global routing with congestion iterations, and has not been laid out with
@@ -1277,18 +1274,15 @@ cross the array there as well as through the gaps between rows (5.28 um, the
 rows are on a 2.16 um grid so that the M4 pins stay on their tracks) and the
 bands of about 15 um above and below the array.
 
-``make pnr UNIT=kn_tp_array`` on commit f32cfd4, whose tag words carry the
+``make pnr UNIT=kn_tp_array`` on commit 3f541a6, whose tag words carry the
 copies of valid, stash and partition (63 of the 64 bits of each macro), with
 the port budgets measured in ``kn_tagpipe``, converged in global routing
-after 15 extra iterations, with 678,174 um of wire. Global routing with its
-repair took 53 minutes with a peak of 1.4 GB. Setup repair after global
-routing ended at +19.9 ps at the slow corner, and hold repair inserted 418
-buffers for 554 endpoints under the 20 ps margin. These figures are
-estimates from global routing, not a sign-off. Detailed routing reached 7.9
-GB at 10% of its first pass, while the router of ``kn_ingress`` held 11.5
-GB, and it was stopped there, because the two together would have run out of
-the machine's 24 GB. The block has to be routed in detail with no other
-large layout beside it.
+after 15 extra iterations, with 678,174 um of wire, and signed off with
+every net routed and no DRC violation. Setup slack is 105.0 ps at WC and
+455.7 ps at BC, hold slack 51.8 ps at WC and 15.5 ps at BC, after 418 hold buffers
+for 554 endpoints under the 20 ps margin. The run took 1 h 42 min with only ``make gls``
+beside it, and detailed routing peaked at 18.1 GB, the most of any block, so
+it has to run with no other large layout beside it.
 
 Not run yet
 ~~~~~~~~~~~

@@ -64,7 +64,7 @@ The layout build (2 request ports, 2 slices of 256 sets) is laid out as 25 block
 | `kn_mshr_cam` | part of `kn_mshr`: line CAM, T2 lookups, repair lookup and hold | 30,391 (1) | 149.9 (3c0f9e9) | not run | | | | |
 | `kn_mshr_issue` | part of `kn_mshr`: entry state, memory issue, retirement | 6,056 (6) | 1,138.2 (3c0f9e9) | signed off, 8100042 | 808.9 / 1,241.8 | 26.0 / 17.8 | 0, 0 | 27 min, 3.8 GB |
 | `kn_mshr_list` | part of `kn_mshr`: secondary lists | 3,213 (6) | 1,077.2 (3c0f9e9) | signed off, 8100042 | 782.5 / 1,242.6 | 30.8 / 20.9 | 0, 0 | 15 min, 3.1 GB |
-| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | not signed off. Global routing converged on f32cfd4 with a setup estimate of 19.9 ps at WC, and detailed routing was stopped for memory at 10% of its first pass. | not reached | not reached | | 53 min to global routing, 1.4 GB, and 7.9 GB at 10% of detailed routing |
+| `kn_tp_array` | part of `kn_tagpipe`: `kn_tag_ram` with the tag copies, T1 and T2, way-off register | 25,270 (34) | 606.8 (f32cfd4) | signed off, 3f541a6 | 105.0 / 455.7 | 51.8 / 15.5 | 0, 0 | 1 h 42 min, 18.1 GB |
 | `kn_tp_commit` | part of `kn_tagpipe`: T4 commit and T5 issue | 1,500 (0) | 918.6 (0596c0b) | not run on the current RTL | | | | |
 | `kn_tp_errors` | part of `kn_tagpipe`: tag error events | 2,310 (0) | 799.9 (0596c0b) | signed off, 6573b7c, M2-M7, common budgets | 547.8 / 764.6 | 13.0 / 18.1 | 0, 0 | 18 min, 2.6 GB |
 | `kn_replay_q` | part of `kn_tagpipe`: replay queue | 10,873 (0) | 776.4 (0596c0b) | signed off, 05765c7, M2-M7, common budgets | 313.9 / 649.6 | 33.6 / 22.7 | 0, 0 | 35 min, 5.8 GB |
@@ -95,7 +95,7 @@ Timing and synthesis
 - Each block alone meets 2.35 ns at the layout size with the unit SDC (`make synth UNIT=<block> SIZE=layout`, commits in "Layout blocks"). The slack of kn_repl's and kn_tagpipe's paths from input to output moves by about 150 ps either way with how ABC maps unrelated logic of the unit.
 
 Layout
-- Of the 25 layout blocks (table above), 13 are signed off on their current RTL. kn_tp_errors, kn_replay_q and kn_data_read were laid out under older port budgets than their parent's current table, and kn_tp_errors, kn_replay_q, kn_mem_wb, kn_dist_rsp and kn_dist_rsp_ack on M2 to M7, so these must be laid out again before their parents can read them. kn_tp_commit and kn_data_issue were laid out on RTL that has changed since (commits 714789e and 8100042). kn_tp_array has been taken through global routing only (*Synthesis and layout*, "Floorplan of kn_tp_array"), kn_data_bank was stopped in global routing with congestion on M2 to M5 (*Synthesis and layout*, "Clock tree of kn_data_bank"), and kn_dist_port has not been laid out with its current floorplan. kn_mshr_cam, kn_atomic, kn_repl, kn_mem_trk, kn_data_rsp, kn_fill_merge and kn_dist_port_io have not been laid out.
+- Of the 25 layout blocks (table above), 14 are signed off on their current RTL. kn_tp_errors, kn_replay_q and kn_data_read were laid out under older port budgets than their parent's current table, and kn_tp_errors, kn_replay_q, kn_mem_wb, kn_dist_rsp and kn_dist_rsp_ack on M2 to M7, so these must be laid out again before their parents can read them. kn_tp_commit and kn_data_issue were laid out on RTL that has changed since (commits 714789e and 8100042). kn_data_bank was stopped in global routing with congestion on M2 to M5 (*Synthesis and layout*, "Clock tree of kn_data_bank"), and kn_dist_port has not been laid out with its current floorplan. kn_mshr_cam, kn_atomic, kn_repl, kn_mem_trk, kn_data_rsp, kn_fill_merge and kn_dist_port_io have not been laid out.
 - A layout spends most of its time in detailed routing, whose time here is set by the load of the shared machine, and router memory grows with the routed die area (*Synthesis and layout*, "Run time of a layout"). Pins stay on M4 and M5, because in kn_data_port two M2 pins beside `clk_i` kept a metal spacing violation through 60 router passes, so the pin-bound dies stay about three times larger than pins on two layers per edge would give.
 - No parent has been laid out on the current RTL (`make pnr UNIT=<parent>`). `make pnr UNIT=kn_dist` stops at once, because kn_dist_port_io and kn_dist_rsp_ack are parameter variants of one module and need module names of their own. kn_slice and kn_top are not laid out as parents, because the platform's power grids leave no layer for a third level.
 - A block's port delays are referenced to the clock at the first register clock pin that the SDC finds, which in kn_mshr_issue is a RAM macro (84 ps of clock latency) rather than a flop. The hold of a macro's write data pins (50 ps) against the 30 ps minimum input delay is the closest hold path of kn_mshr_list, kn_mshr_issue and kn_mem_wb, and the hold repair aims 20 ps above zero (`HOLD_SLACK_MARGIN`) to keep it after routing.
